@@ -1,0 +1,309 @@
+// Lorient-EC shared parameters, formats and interface types
+package lor_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Size set
+  // ---------------------------------------------------------------------------
+  // The reduced set keeps three slots per lane, the 12-cycle round and the
+  // exact LMS packing, so every rule of the full design still applies.
+`ifdef LOR_REDUCED
+  localparam int unsigned EcTaps = 32;
+  localparam int unsigned EcHeadTaps = 8;
+  localparam int unsigned NextTaps = 12;
+`else
+  localparam int unsigned EcTaps = 224;
+  localparam int unsigned EcHeadTaps = 32;
+  localparam int unsigned NextTaps = 48;
+`endif
+  localparam int unsigned FfeTaps = 16;
+  localparam int unsigned DfeTaps = 24;
+
+  localparam int unsigned NumPairs = 4;
+  localparam int unsigned NumNext = NumPairs * (NumPairs - 1);
+  localparam int unsigned PairIdxW = $clog2(NumPairs);
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SlotsPerSym = 3;
+  localparam int unsigned SymsPerRound = 4;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned PhaseW = 2;
+
+  // ---------------------------------------------------------------------------
+  // Lane counts
+  // ---------------------------------------------------------------------------
+  localparam int unsigned EcLanes = (EcTaps + SlotsPerSym - 1) / SlotsPerSym;
+  localparam int unsigned EcHeadLanes = (EcHeadTaps + SlotsPerSym - 1) / SlotsPerSym;
+  localparam int unsigned NextLanes = NextTaps / SlotsPerSym;
+  localparam int unsigned FfeLanes = 6;
+
+  // Taps per slot class, slot s holding taps with index mod 3 == s
+  function automatic int unsigned ec_class_size(int unsigned slot);
+    return (EcTaps + SlotsPerSym - 1 - slot) / SlotsPerSym;
+  endfunction
+
+  // FFE slot classes of 5, 5 and 6 taps
+  localparam int unsigned FfeClass0Taps = 5;
+  localparam int unsigned FfeClass1Taps = 5;
+  localparam int unsigned FfeClass2Taps = 6;
+
+  // LMS lanes: each serves 12 taps per round, 4 of each slot class
+  localparam int unsigned TapsPerLmsLane = SlotsPerSym * SymsPerRound;
+  localparam int unsigned LmsLanesPerPair = (EcTaps + FfeTaps) / TapsPerLmsLane;
+  localparam int unsigned LmsLanesPerNext = NextTaps / TapsPerLmsLane;
+  localparam int unsigned LmsMulLanes = NumPairs * LmsLanesPerPair + NumNext * LmsLanesPerNext;
+  localparam int unsigned EcLmsLanes = (EcLanes + SymsPerRound - 1) / SymsPerRound;
+  localparam int unsigned DfeLmsLanes = NumPairs * DfeTaps / TapsPerLmsLane;
+  // Pair lanes from FfeLmsBase up carry FFE taps in some cycles
+  localparam int unsigned FfeLmsBase = (EcTaps / SlotsPerSym) / SymsPerRound;
+  localparam int unsigned FfeLmsLanes = LmsLanesPerPair - FfeLmsBase;
+
+  // ---------------------------------------------------------------------------
+  // Sample and symbol formats
+  // ---------------------------------------------------------------------------
+  localparam int unsigned AdcW = 11;
+  localparam int unsigned TxW = 10;
+  localparam int signed AdcMax = (1 <<< (AdcW - 1)) - 1;
+  localparam int signed AdcMin = -(1 <<< (AdcW - 1));
+
+  // Coefficient stated widths and guard bits
+  localparam int unsigned GuardW = 8;
+  localparam int unsigned EcHeadW = 18;
+  localparam int unsigned EcTailW = 12;
+  localparam int unsigned NextW = 14;
+  localparam int unsigned FfeW = 14;
+  localparam int unsigned DfeW = 12;
+  localparam int unsigned EcHeadRegW = EcHeadW + GuardW;
+  localparam int unsigned EcTailRegW = EcTailW + GuardW;
+  localparam int unsigned NextRegW = NextW + GuardW;
+  localparam int unsigned FfeRegW = FfeW + GuardW;
+  localparam int unsigned DfeRegW = DfeW + GuardW;
+  // Widest register, used on the LMS update ports
+  localparam int unsigned CoefW = EcHeadRegW;
+
+  // Estimate scale: one EST LSB is 2^-15 ADC LSB
+  localparam int unsigned EstFracW = 15;
+  localparam int unsigned EcTailShift = 4;
+  localparam int unsigned NextShift = 2;
+  localparam int unsigned EstW = 27;
+
+  // Summing junction and digital gain
+  localparam int unsigned ResidW = 30;
+  localparam int unsigned ResidDropW = 11;
+  localparam int unsigned ResidQW = 19;
+  localparam int unsigned GainW = 16;
+  localparam int unsigned GainFracW = 8;
+  localparam int unsigned GainAccW = 24;
+  localparam int unsigned GainShift = 12;
+  localparam int unsigned FfeInW = 10;
+
+  // FFE
+  localparam int unsigned FfeMainTap = 2;
+  localparam int unsigned FfePreTap = 1;
+  localparam int signed FfeMainValue = 4096;
+  localparam int unsigned FfeSumW = 28;
+  localparam int unsigned SoftShift = 9;
+
+  // Slicer
+  localparam int unsigned SoftW = 14;
+  localparam int unsigned ErrW = 14;
+  localparam int unsigned DecW = 5;
+  localparam int unsigned DfeSumW = 17;
+  localparam int signed Pam2Level = 512;
+  localparam int unsigned Pam16Step = 64;
+  localparam int unsigned ModW = 11;
+  localparam int unsigned RebuildShift = 9;
+
+  // Timing loop
+  localparam int unsigned TedW = 28;
+  localparam int unsigned TedIntW = 32;
+  localparam int unsigned TedFreqShift = 8;
+  localparam int unsigned PhaseAccW = 28;
+  localparam int unsigned PhaseCodeW = 10;
+  localparam int unsigned PhaseCodeLsb = 14;
+
+  // Front end
+  localparam int unsigned PgaW = 6;
+  localparam int unsigned AgcBlockSyms = 256;
+  localparam int unsigned BlwAccW = 32;
+  localparam int unsigned BlwDropW = 4;
+  localparam int unsigned ClipCountW = 16;
+  localparam int unsigned ClipWindow = 24;
+  localparam int unsigned ClipHoldW = 8;
+
+  // Monitor
+  localparam int unsigned MseAccW = 40;
+
+  // LMS
+  localparam int unsigned MuW = 5;
+  localparam int unsigned LeakW = 5;
+
+  // Deskew
+  localparam int unsigned SkewMax = 12;
+  localparam int unsigned SkewW = 4;
+
+  // ---------------------------------------------------------------------------
+  // Symbol-rate latencies, in windows after the capture of word n
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LatEst = 4;
+  localparam int unsigned LatFfeIn = 6;
+  localparam int unsigned LatSoft = 8;
+  localparam int unsigned LatDfeRead = 7;
+  localparam int unsigned LatErr = 9;
+  localparam int unsigned LatOut = 11;
+  localparam int unsigned LatVisible = 2;
+  localparam int unsigned LatAfeCode = 4;
+  localparam int unsigned AnnounceLead = 32;
+  localparam int unsigned SwitchWindow = 24;
+
+  // Transmit line ages the LMS reads: tap j of a canceller at age TxRegAge + j
+  localparam int unsigned TxRegAge = LatErr + FfeMainTap;
+  localparam int unsigned TxLineDepth = EcTaps + TxRegAge;
+  // FFE regressor x_f(T-9-k) is at FFE line age k + 3
+  localparam int unsigned FfeRegAge = LatErr - LatFfeIn;
+  localparam int unsigned FfeLineDepth = FfeTaps + FfeRegAge;
+
+  // ---------------------------------------------------------------------------
+  // Enumerations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    SeqIdle   = 4'd0,
+    SeqAgc    = 4'd1,
+    SeqEcho   = 4'd2,
+    SeqFfe    = 4'd3,
+    SeqNext   = 4'd4,
+    SeqDfe    = 4'd5,
+    SeqExport = 4'd6,
+    SeqData   = 4'd7,
+    SeqQuiet  = 4'd8,
+    SeqRefresh = 4'd9
+  } seq_state_e;
+
+  typedef enum logic [1:0] {
+    SlcResidual = 2'd0,
+    SlcTraining = 2'd1,
+    SlcData     = 2'd2
+  } slicer_mode_e;
+
+  typedef enum logic [1:0] {
+    TxSilence = 2'd0,
+    TxTraining = 2'd1,
+    TxData = 2'd2
+  } tx_mode_e;
+
+  // Coefficient groups of the step-size schedule
+  typedef enum logic [2:0] {
+    GrpEcHead = 3'd0,
+    GrpEcTail = 3'd1,
+    GrpNext   = 3'd2,
+    GrpFfe    = 3'd3,
+    GrpDfe    = 3'd4
+  } coef_group_e;
+  localparam int unsigned NumGroups = 5;
+
+  // ---------------------------------------------------------------------------
+  // Interface structs
+  // ---------------------------------------------------------------------------
+  // Free-running time base from lor_afe_if
+  typedef struct packed {
+    logic run;
+    logic win_edge;
+    logic [SlotW-1:0] slot;
+    logic [PhaseW-1:0] phase;
+  } timebase_t;
+
+  // Slicer results for one pair, held for one window
+  typedef struct packed {
+    logic [SoftW-1:0] soft_value;
+    logic [SoftW-1:0] unreduced;
+    logic [SoftW-1:0] rebuilt;
+    logic [ErrW-1:0] err;
+    logic [DecW-1:0] dec;
+    logic sign;
+    logic impulse;
+    logic qualify;
+    logic valid;
+  } slicer_out_t;
+
+  // Per-group adaptation controls from the sequencer
+  typedef struct packed {
+    logic enable;
+    logic [MuW-1:0] mu;
+    logic [LeakW-1:0] leak;
+  } group_ctrl_t;
+
+  // Loop enables from the sequencer
+  typedef struct packed {
+    logic agc;
+    logic gain;
+    logic blw;
+    logic ted;
+    logic mse;
+    logic hold;
+  } loop_ctrl_t;
+
+  // Step-size schedule entry for one group
+  typedef struct packed {
+    logic freeze;
+    logic [3:0] start_state;
+    logic [MuW-1:0] mu_acquire;
+    logic [MuW-1:0] mu_track;
+    logic [LeakW-1:0] leak;
+  } group_cfg_t;
+
+  // Configuration from lor_csr to the datapath
+  typedef struct packed {
+    logic start;
+    logic role_master;
+    logic [PairIdxW-1:0] ref_pair;
+    logic [NumPairs-1:0][SkewW-1:0] skew;
+    logic [NumPairs-1:0][PairIdxW-1:0] pair_map;
+    logic [NumPairs-1:0] polarity;
+    logic [GainW-1:0] gain_init;
+    logic [4:0] gain_shift;
+    logic [4:0] blw_shift;
+    logic [4:0] ted_kp_shift;
+    logic [4:0] ted_ki_shift;
+    logic [AdcW-1:0] agc_high;
+    logic [AdcW-1:0] agc_low;
+    logic [ClipHoldW-1:0] clip_hold;
+    logic [ErrW-1:0] impulse_threshold;
+    logic [3:0] mse_shift;
+    group_cfg_t [NumGroups-1:0] group;
+    logic [19:0] dur_agc;
+    logic [19:0] dur_echo;
+    logic [19:0] dur_ffe;
+    logic [19:0] dur_next;
+    logic [19:0] dur_dfe;
+    logic [19:0] dur_refresh;
+    logic [3:0] start_gain;
+    logic [3:0] start_blw;
+    logic [3:0] start_ted;
+  } csr_cfg_t;
+
+  // Status from the datapath to lor_csr
+  typedef struct packed {
+    logic [3:0] seq_state;
+    logic export_ready;
+    logic [NumPairs-1:0][PgaW-1:0] pga;
+    logic [PhaseCodeW-1:0] phase_code;
+    logic [NumPairs-1:0][31:0] mse;
+    logic [NumPairs-1:0][ClipCountW-1:0] clip_count;
+    logic [NumPairs-1:0][ClipCountW-1:0] impulse_count;
+    logic [NumPairs-1:0][GainW-1:0] gain;
+  } csr_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic helpers, used by the RTL and mirrored by the reference model
+  // ---------------------------------------------------------------------------
+  // Saturation bounds of a signed width
+  function automatic longint signed smax(int unsigned width);
+    return (longint'(1) <<< (width - 1)) - 1;
+  endfunction
+
+  function automatic longint signed smin(int unsigned width);
+    return -(longint'(1) <<< (width - 1));
+  endfunction
+
+endpackage

@@ -1,0 +1,2 @@
++define+LOR_REDUCED
+-f rtl/lor_full.f

@@ -1,0 +1,318 @@
+// Lorient-EC receive DSP top level
+module lor_top
+  import lor_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AFE
+    output logic afe_strobe_o,
+    input logic [NumPairs-1:0][AdcW-1:0] afe_adc_i,
+    output logic [NumPairs-1:0][PgaW-1:0] afe_pga_code_o,
+    output logic [PhaseCodeW-1:0] afe_phase_code_o,
+    output logic afe_role_master_o,
+
+    // PCS transmit
+    input logic [NumPairs-1:0][TxW-1:0] pcs_tx_i,
+
+    // PCS receive
+    output logic [NumPairs-1:0][SoftW-1:0] pcs_rx_soft_o,
+    output logic [NumPairs-1:0][DecW-1:0] pcs_rx_dec_o,
+    output logic [NumPairs-1:0] pcs_rx_erasure_o,
+    output logic pcs_rx_valid_o,
+    output logic [3:0] pcs_seq_state_o,
+    output logic [1:0] pcs_tx_mode_o,
+    input logic pcs_lpi_i,
+    input logic pcs_data_start_i,
+
+    // APB4
+    input logic [15:0] paddr_i,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    input logic [2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
+
+    output logic irq_o
+);
+
+  // Resets
+  logic csr_rst_n;
+  logic dp_rst_n;
+  logic csr_rst_soft_reset;
+
+  lor_rst_sync u_csr_rst_sync (
+      .clk_i(clk),
+      .arst_ni(rst_n),
+      .srst_i(1'b0),
+      .rst_no(csr_rst_n)
+  );
+
+  lor_rst_sync u_dp_rst_sync (
+      .clk_i(clk),
+      .arst_ni(rst_n),
+      .srst_i(csr_rst_soft_reset),
+      .rst_no(dp_rst_n)
+  );
+
+  // Interconnect
+  timebase_t afe_all_tb;
+  csr_cfg_t csr_all_cfg_q;
+  logic [NumPairs-1:0][AdcW-1:0] afe_rxf_adc_s0;
+  logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_all_txline_s0;
+  logic afe_seq_lpi_s0;
+  logic afe_seq_data_start_s0;
+
+  logic [NumPairs-1:0][EstW-1:0] ec_rxf_est_s4;
+  logic [NumNext-1:0][EstW-1:0] nx_rxf_est_s4;
+  logic [NumPairs-1:0][FfeInW-1:0] rxf_ffe_x_s6;
+  logic [NumPairs-1:0] rxf_slc_clip_block_q;
+  logic [NumPairs-1:0][ClipCountW-1:0] rxf_csr_clip_count_q;
+  logic [NumPairs-1:0][GainW-1:0] rxf_csr_gain_q;
+  logic rxf_csr_clip_event;
+
+  logic [NumPairs-1:0][SoftW-1:0] ffe_all_soft_s8;
+  logic [NumPairs-1:0][FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6;
+
+  slicer_out_t [NumPairs-1:0] slc_all_out_s9;
+  logic [NumPairs-1:0] slc_all_qualify;
+  logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9;
+
+  seq_state_e seq_all_state_q;
+  group_ctrl_t [NumGroups-1:0] seq_lms_group_q;
+  loop_ctrl_t seq_all_loop_q;
+  logic seq_csr_export_ready_q;
+
+  logic [PhaseCodeW-1:0] ted_afe_phase_q;
+  logic [NumPairs-1:0][PgaW-1:0] rxf_afe_pga_q;
+  logic [NumPairs-1:0][31:0] mon_csr_mse_q;
+  logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_q;
+
+  // LMS update ports
+  logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] ec_lms_coef;
+  logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] lms_ec_coef;
+  logic [NumPairs-1:0][EcLmsLanes-1:0] lms_ec_wen;
+  logic [NumNext-1:0][LmsLanesPerNext-1:0][CoefW-1:0] nx_lms_coef;
+  logic [NumNext-1:0][LmsLanesPerNext-1:0][CoefW-1:0] lms_nx_coef;
+  logic [NumNext-1:0][LmsLanesPerNext-1:0] lms_nx_wen;
+  logic [NumPairs-1:0][FfeLmsLanes-1:0][CoefW-1:0] ffe_lms_coef;
+  logic [NumPairs-1:0][FfeLmsLanes-1:0][CoefW-1:0] lms_ffe_coef;
+  logic [NumPairs-1:0][FfeLmsLanes-1:0] lms_ffe_wen;
+  logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef;
+  logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef;
+  logic [DfeLmsLanes-1:0] lms_slc_wen;
+
+  csr_status_t dp_csr_status;
+
+  // Symbol interface, delay lines and output side
+  lor_afe_if u_afe_if (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .afe_strobe_o(afe_strobe_o),
+      .afe_adc_i(afe_adc_i),
+      .pcs_tx_i(pcs_tx_i),
+      .pcs_lpi_i(pcs_lpi_i),
+      .pcs_data_start_i(pcs_data_start_i),
+      .cfg_i(csr_all_cfg_q),
+      .afe_all_tb_o(afe_all_tb),
+      .afe_rxf_adc_s0_o(afe_rxf_adc_s0),
+      .afe_all_txline_s0_o(afe_all_txline_s0),
+      .afe_seq_lpi_s0_o(afe_seq_lpi_s0),
+      .afe_seq_data_start_s0_o(afe_seq_data_start_s0),
+      .slc_afe_out_s9_i(slc_all_out_s9),
+      .pcs_rx_soft_o(pcs_rx_soft_o),
+      .pcs_rx_dec_o(pcs_rx_dec_o),
+      .pcs_rx_erasure_o(pcs_rx_erasure_o),
+      .pcs_rx_valid_o(pcs_rx_valid_o)
+  );
+
+  // Echo cancellers
+  lor_ec u_ec (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .afe_ec_txline_s0_i(afe_all_txline_s0),
+      .ec_rxf_est_s4_o(ec_rxf_est_s4),
+      .ec_lms_coef_o(ec_lms_coef),
+      .lms_ec_coef_i(lms_ec_coef),
+      .lms_ec_wen_i(lms_ec_wen)
+  );
+
+  // NEXT cancellers
+  lor_next u_next (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .afe_nx_txline_s0_i(afe_all_txline_s0),
+      .nx_rxf_est_s4_o(nx_rxf_est_s4),
+      .nx_lms_coef_o(nx_lms_coef),
+      .lms_nx_coef_i(lms_nx_coef),
+      .lms_nx_wen_i(lms_nx_wen)
+  );
+
+  // Summing junction, gain, AGC, BLW and clip detection
+  lor_rxfront u_rxfront (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .seq_rxf_state_i(seq_all_state_q),
+      .seq_rxf_loop_i(seq_all_loop_q),
+      .afe_rxf_adc_s0_i(afe_rxf_adc_s0),
+      .ec_rxf_est_s4_i(ec_rxf_est_s4),
+      .nx_rxf_est_s4_i(nx_rxf_est_s4),
+      .slc_rxf_out_s9_i(slc_all_out_s9),
+      .slc_rxf_qualify_i(slc_all_qualify),
+      .rxf_ffe_x_s6_o(rxf_ffe_x_s6),
+      .rxf_afe_pga_o(rxf_afe_pga_q),
+      .rxf_slc_clip_block_o(rxf_slc_clip_block_q),
+      .rxf_csr_clip_count_o(rxf_csr_clip_count_q),
+      .rxf_csr_clip_event_o(rxf_csr_clip_event),
+      .rxf_csr_gain_o(rxf_csr_gain_q)
+  );
+
+  // Feedforward equalizers
+  lor_ffe u_ffe (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .rxf_ffe_x_s6_i(rxf_ffe_x_s6),
+      .ffe_all_soft_s8_o(ffe_all_soft_s8),
+      .ffe_lms_xline_s6_o(ffe_lms_xline_s6),
+      .ffe_lms_coef_o(ffe_lms_coef),
+      .lms_ffe_coef_i(lms_ffe_coef),
+      .lms_ffe_wen_i(lms_ffe_wen)
+  );
+
+  // Slicers and DFE
+  lor_slicer u_slicer (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .seq_slc_state_i(seq_all_state_q),
+      .seq_slc_loop_i(seq_all_loop_q),
+      .ffe_slc_soft_s8_i(ffe_all_soft_s8),
+      .rxf_slc_clip_block_i(rxf_slc_clip_block_q),
+      .slc_all_out_s9_o(slc_all_out_s9),
+      .slc_all_qualify_o(slc_all_qualify),
+      .slc_lms_dec_hist_s9_o(slc_lms_dec_hist_s9),
+      .slc_lms_coef_o(slc_lms_coef),
+      .lms_slc_coef_i(lms_slc_coef),
+      .lms_slc_wen_i(lms_slc_wen)
+  );
+
+  // Shared LMS engine
+  lor_lms u_lms (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .seq_lms_group_i(seq_lms_group_q),
+      .afe_lms_txline_s0_i(afe_all_txline_s0),
+      .ffe_lms_xline_s6_i(ffe_lms_xline_s6),
+      .slc_lms_out_s9_i(slc_all_out_s9),
+      .slc_lms_qualify_i(slc_all_qualify),
+      .slc_lms_dec_hist_s9_i(slc_lms_dec_hist_s9),
+      .ec_lms_coef_i(ec_lms_coef),
+      .lms_ec_coef_o(lms_ec_coef),
+      .lms_ec_wen_o(lms_ec_wen),
+      .nx_lms_coef_i(nx_lms_coef),
+      .lms_nx_coef_o(lms_nx_coef),
+      .lms_nx_wen_o(lms_nx_wen),
+      .ffe_lms_coef_i(ffe_lms_coef),
+      .lms_ffe_coef_o(lms_ffe_coef),
+      .lms_ffe_wen_o(lms_ffe_wen),
+      .slc_lms_coef_i(slc_lms_coef),
+      .lms_slc_coef_o(lms_slc_coef),
+      .lms_slc_wen_o(lms_slc_wen)
+  );
+
+  // Timing recovery
+  lor_ted u_ted (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .seq_ted_loop_i(seq_all_loop_q),
+      .ffe_ted_soft_s8_i(ffe_all_soft_s8),
+      .slc_ted_out_s9_i(slc_all_out_s9),
+      .slc_ted_qualify_i(slc_all_qualify),
+      .ted_afe_phase_o(ted_afe_phase_q)
+  );
+
+  // Start-up sequencer
+  lor_seq u_seq (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .afe_seq_lpi_s0_i(afe_seq_lpi_s0),
+      .afe_seq_data_start_s0_i(afe_seq_data_start_s0),
+      .seq_all_state_o(seq_all_state_q),
+      .seq_lms_group_o(seq_lms_group_q),
+      .seq_all_loop_o(seq_all_loop_q),
+      .seq_csr_export_ready_o(seq_csr_export_ready_q),
+      .seq_pcs_tx_mode_o(pcs_tx_mode_o)
+  );
+
+  // Monitor
+  lor_mon u_mon (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .seq_mon_loop_i(seq_all_loop_q),
+      .slc_mon_out_s9_i(slc_all_out_s9),
+      .mon_csr_mse_o(mon_csr_mse_q),
+      .mon_csr_impulse_count_o(mon_csr_impulse_count_q)
+  );
+
+  // Status to the registers
+  always_comb begin
+    dp_csr_status = '0;
+    dp_csr_status.seq_state = seq_all_state_q;
+    dp_csr_status.export_ready = seq_csr_export_ready_q;
+    dp_csr_status.pga = rxf_afe_pga_q;
+    dp_csr_status.phase_code = ted_afe_phase_q;
+    dp_csr_status.mse = mon_csr_mse_q;
+    dp_csr_status.clip_count = rxf_csr_clip_count_q;
+    dp_csr_status.impulse_count = mon_csr_impulse_count_q;
+    dp_csr_status.gain = rxf_csr_gain_q;
+  end
+
+  // APB4 registers
+  lor_csr u_csr (
+      .clk_i(clk),
+      .rst_ni(csr_rst_n),
+      .paddr_i(paddr_i),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .irq_o(irq_o),
+      .tb_i(afe_all_tb),
+      .dp_csr_ready_i(dp_rst_n),
+      .dp_csr_status_i(dp_csr_status),
+      .rxf_csr_clip_event_i(rxf_csr_clip_event),
+      .csr_rst_soft_reset_o(csr_rst_soft_reset),
+      .csr_all_cfg_o(csr_all_cfg_q)
+  );
+
+  // AFE and PCS side controls
+  assign afe_pga_code_o = rxf_afe_pga_q;
+  assign afe_phase_code_o = ted_afe_phase_q;
+  assign afe_role_master_o = csr_all_cfg_q.role_master;
+  assign pcs_seq_state_o = seq_all_state_q;
+
+endmodule
