@@ -140,7 +140,7 @@ answered with ``PSLVERR`` until the datapath reports reset done
 ``pready_o`` stays low until the synchronized hardware reset of ``lor_csr`` is
 released, so an access that starts in the first cycle after ``rst_n`` rises
 waits and then completes normally. The datapath comes out of soft reset two
-cycles after ``CTRL.SOFT_RESET`` is cleared. Its first strobe is in its first
+cycles after ``CTRL.SOFT_RESET`` is cleared. Its first strobe is in its third
 cycle out of reset, and the word sampled there is word 0.
 
 Register writes and the datapath

@@ -26,14 +26,16 @@ Time base
 ---------
 
 A modulo-3 slot counter and a modulo-4 phase counter run from the release of
-the datapath reset. The strobe to the AFE is high in slot 2. The ADC and
-transmit words are sampled at the clock edge that ends the strobe cycle.
+the datapath reset. The slot counter is 0 in the first cycle after the release
+and the strobe to the AFE is high in every slot-2 cycle, so the first strobe
+is in the third cycle. The ADC, transmit and PCS inputs are sampled at the
+clock edge that ends a strobe cycle, and the first word sampled is word 0.
 
 The three cycles that follow the capture of word ``n`` form *window* ``n``,
-with slots 0, 1 and 2. The edge that ends slot 2 is the *window edge*. Word 0
-is the one sampled in the first cycle after the datapath reset is released
-(that cycle is a strobe cycle), so window 0 starts in the second cycle. The
-round phase of window ``T`` is ``q = T mod 4``.
+with slots 0, 1 and 2. The edge that ends slot 2 is the *window edge*, and it
+is also the edge that captures word ``n + 1``. The two cycles before the first
+strobe belong to no window. The round phase of window ``T`` is
+``q = T mod 4``.
 
 Every symbol-rate value that passes between units is a register loaded at a
 window edge and held for a whole window. We say that a value *is held in
@@ -339,7 +341,8 @@ AGC
 Digital gain
   ``G[T+1] = clamp(G[T] - ((e v) >> GAIN_SHIFT), 0, 2^24 - 1)`` with
   ``e = e_p(T - 9)``, ``v = v_p(T - 9)``, while enabled and ``Q_p[T]``.
-  ``g = G >> 8``. ``G`` resets to ``GAIN_INIT * 256``.
+  ``g = G >> 8``. ``G`` is loaded with ``GAIN_INIT * 256`` in every window
+  in which the sequencer is idle, so the first window after idle uses it.
 
 Baseline wander
   ``W[T+1] = sat(W[T] + (e << BLW_SHIFT), 32)`` while enabled and ``Q_p[T]``,

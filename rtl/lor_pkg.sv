@@ -205,7 +205,9 @@ package lor_pkg;
   // ---------------------------------------------------------------------------
   // Interface structs
   // ---------------------------------------------------------------------------
-  // Free-running time base from lor_afe_if
+  // Time base from lor_afe_if. slot and phase give the current cycle's slot and
+  // the current window's round phase, win_edge is high in every slot-2 cycle
+  // and run is high in every cycle that belongs to a window.
   typedef struct packed {
     logic run;
     logic win_edge;
@@ -213,7 +215,8 @@ package lor_pkg;
     logic [PhaseW-1:0] phase;
   } timebase_t;
 
-  // Slicer results for one pair, held for one window
+  // Slicer results for one pair, held for one window. sign is the training
+  // decision's sign bit (1 for -1).
   typedef struct packed {
     logic [SoftW-1:0] soft_value;
     logic [SoftW-1:0] unreduced;
@@ -222,6 +225,7 @@ package lor_pkg;
     logic [DecW-1:0] dec;
     logic sign;
     logic impulse;
+    logic erasure;
     logic qualify;
     logic valid;
   } slicer_out_t;
