@@ -440,6 +440,12 @@ Monitor
 while the state is from AGC to data and the index is valid. ``MSE_p`` reads
 ``min(A >> MSE_SHIFT, 2^32 - 1)`` in soft units squared.
 
+Cable diagnostics (not built yet) will stream one echo coefficient per cycle
+past a comparator, from a programmable first tap that skips the hybrid
+response up to tap 223, across both banks. A head tap's stated value and a
+tail tap's stated value times 16 are compared on the same scale, so a fault
+at 10 m (about tap 20, in the head bank) is found as well as one in the tail.
+
 Output side
 -----------
 
@@ -460,7 +466,12 @@ grid. The loop then has a slew limit of one code per 64 windows and a deadband
 of 2 codes, and the integrator is held once the phase has been acquired. When
 the whole-symbol part of the phase changes, all sixteen cancellers shift their
 coefficients by one tap at the window whose ADC word first carries the new
-alignment. These rules are not built yet (see the README's known issues).
+alignment. A backward wrap writes an erasure placeholder and a real symbol into
+a pair's deskew FIFO in one window, so the output side then sends the surplus
+symbol with a second ``pcs_rx_valid_o`` pulse in slot 1 of a later window and
+every FIFO returns to its programmed depth. Repeated wraps in the same
+direction therefore never overflow the one spare entry. These rules are not
+built yet (see the README's known issues).
 
 Reduced size
 ------------

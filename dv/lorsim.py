@@ -1,6 +1,7 @@
 """Build and run a cocotb test on Verilator from pytest."""
 
 import os
+import shutil
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -8,12 +9,14 @@ from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[1]
 DV = REPO / "dv"
+# A mutant run points this at a patched copy of the repository
+SRC_ROOT = Path(os.environ.get("LOR_SRC_ROOT", REPO))
 
 
 def read_filelist(name):
     """Return the source paths of an rtl/*.f list, following -f and +define."""
     sources, defines = [], {}
-    for raw in (REPO / "rtl" / name).read_text().splitlines():
+    for raw in (SRC_ROOT / "rtl" / name).read_text().splitlines():
         line = raw.strip()
         if not line or line.startswith("//"):
             continue
@@ -25,7 +28,7 @@ def read_filelist(name):
             sources += sub_sources
             defines.update(sub_defines)
         else:
-            sources.append(REPO / line)
+            sources.append(SRC_ROOT / line)
     return sources, defines
 
 
@@ -35,7 +38,7 @@ def build_root():
 
 def run(name, toplevel, test_module, sources=None, filelist=None, defines=None,
         parameters=None, extra_env=None, testcase=None, seed=12345,
-        build_args=None, checkers=True):
+        build_args=None, checkers=None):
     """Build `toplevel` into build/<name> and run `test_module`.
 
     Fails the calling pytest test when a cocotb test fails or when the
@@ -47,8 +50,11 @@ def run(name, toplevel, test_module, sources=None, filelist=None, defines=None,
         fl_srcs, fl_defs = read_filelist(filelist)
         srcs = fl_srcs + srcs
         defs.update(fl_defs)
+    # The bind file list only elaborates against the whole design
+    if checkers is None:
+        checkers = toplevel == "lor_top"
     if checkers:
-        chk_srcs, _ = read_filelist("lor_chk.f") if (REPO / "rtl" / "lor_chk.f").exists() else ([], {})
+        chk_srcs, _ = read_filelist("lor_chk.f")
         srcs += [s for s in chk_srcs if s not in srcs]
     build_dir = build_root() / name
     args = [
@@ -56,6 +62,9 @@ def run(name, toplevel, test_module, sources=None, filelist=None, defines=None,
         "--x-initial", "unique", "-O2", "--timing",
         "-CFLAGS", "-O1",
     ] + list(build_args or [])
+    # ccache keeps one-line RTL changes (mutants) to a short rebuild
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
     runner = get_runner("verilator")
     runner.build(
         sources=[str(s) for s in srcs],

@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan added three cases
+(R2-1 to R2-3). The table keeps each case, its severity, the fix and what
+covers it today. "Not written yet" means that no test covers the case in this
+repository yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Master role at 100 m in data mode. A 1/128 UI code step moves the ADC
+       against our transmit grid, and the echo residue it leaves is only
+       about 7 dB under the far-end signal. A loop that dithers by one code
+       loses the link.
+     - High
+     - The phase code has 10 bits, so a step costs about -25 dB against the
+       far end. The master role adds a slew limit and a deadband, holds the
+       integrator after acquisition, and the cancellers keep adapting.
+     - Not written yet (master role not built)
+   * - DR-2
+     - Slave role in data mode with the partner at +100 ppm. The detector
+       and the gain loop correlate against modulo-reduced decisions, which
+       are not the channel symbols, and the detector gain falls by about
+       16 dB at 100 m.
+     - High
+     - In data mode the slicer rebuilds the channel-input symbols from the
+       frozen DFE taps and the unreduced decisions, and the timing and gain
+       loops use those.
+     - Slicer unit bench (rebuild against a precoder model); jitter target
+       on the model
+   * - DR-3
+     - A 12-bit tail tap within 25 LSB of its optimum gets an update that
+       rounds to zero at the coefficient LSB, so the taps stall and the tail
+       residue stays about 19 dB over its floor. The leak also rounds with a
+       bias.
+     - High
+     - Every adapted register holds 8 guard bits below its stated width,
+       the lanes read the stated bits, and the leak rounds toward zero and
+       stops while its group is frozen.
+     - LMS unit bench (update and leak rounding); SNR target on the model
+   * - DR-4
+     - Pair D leads pair A by 12 symbols. A single switch instant slices 12
+       PAM-16 symbols of one pair as PAM-2, and an erasure marked at one
+       strobe lands on a good symbol of one pair.
+     - High
+     - Each pair switches to data mode at its own window from a PCS
+       announcement made 32 windows ahead, the deskew FIFOs are read
+       together, and the erasure bit travels with its symbol.
+     - Slicer unit bench (per-pair switch with skew); top-level random runs
+       with skew and pair map
+   * - DR-5
+     - With the FFE main tap fixed and a gain loop, gain times the FFE still
+       spans every response, so phase and taps drift together until taps
+       saturate.
+     - Medium
+     - The first precursor tap is pinned to zero on the timing reference
+       pair as well.
+     - Not written yet (long data-mode run)
+   * - DR-6
+     - Echo trained only in residual mode has the far-end power as its error
+       floor, so the step has to be so small that start-up takes about
+       900,000 symbols.
+     - High
+     - Every group keeps adapting decision-directed after its start. The
+       specification budgets each phase, 328,256 symbols in all.
+     - Start-up target on the model (``make targets``)
+   * - DR-7
+     - A full-size closed-loop start-up in Verilator takes minutes and about
+       twenty mutants each need a full top-level rebuild, so CI overruns.
+     - Medium
+     - Reduced-size top-level CI with one full-size run, short programmed
+       durations, unit benches for lor_ec, lor_lms and lor_slicer, and
+       ccache for mutant rebuilds.
+     - CI wall time per target in the README
+   * - DR-8
+     - A forward wrap and then a backward wrap. A zero inserted ahead of the
+       slicer lengthens the path by one symbol for good, so every canceller
+       tap takes its neighbour's gradient and diverges.
+     - High
+     - The path length never changes. A backward wrap advances the FFE line
+       by two places with a zero, and the erasure placeholder joins after
+       the slicer.
+     - Not written yet (realignment not built)
+   * - DR-9
+     - The phase jitters around a symbol boundary. A shift down drops tap 0,
+       the shift back zero-fills it, a tap that crosses into the tail loses
+       its low bits, and two crossings within the AFE latency need two
+       pending shifts.
+     - High
+     - Crossing hysteresis, the code is held for the AFE latency after a
+       crossing, and a guard copy of the dropped tap and of the full-width
+       boundary tap restores a reverse shift exactly.
+     - Not written yet (realignment not built)
+   * - DR-10
+     - A clip freeze holds qualify low while software writes echo tap 40.
+       The update is skipped, so the write is lost and APB still answers
+       OKAY. The same happens in quiet, for frozen groups and fixed taps.
+     - High
+     - An APB write owns its slot's write-back whatever qualify, freeze or
+       group state say, and a write that would straddle a shift moves to
+       the next round.
+     - Not written yet (coefficient window not built, it answers PSLVERR)
+   * - DR-11
+     - Data mode and then quiet. The far end is silent, the error is at its
+       largest, the MSE alarm fires a retrain, and the timing and gain loops
+       walk on noise.
+     - High
+     - In quiet qualify is low and the leak, both timing paths, the
+       front-end loops and the monitor hold. A settle window follows
+       refresh.
+     - Not written yet (quiet path built in the sequencer, no test)
+   * - DR-12
+     - rst_n rises and an APB write in the next two cycles completes while
+       lor_csr is still in synchronized reset. After a soft reset a
+       coefficient access reaches the LMS engine in reset and PREADY never
+       returns.
+     - Medium
+     - PREADY stays low until lor_csr's synchronized reset is released, and
+       coefficient access and PSLVERR follow the datapath's reset-done
+       signal.
+     - Top-level reset tests (access in the first cycle after each reset)
+   * - R2-1
+     - Pair B arrives 2.5 symbols after pair A. The deskew removes whole
+       symbols only, the shared phase leaves A and B about a quarter symbol
+       off, and with every first precursor pinned the precursor ISI stays.
+       In data mode it is about 1.4 rms against a decision distance of 1.
+     - High
+     - Timing comes from one reference pair (``CTRL.REF_PAIR``) and only that
+       pair's first precursor is pinned, so the other FFEs absorb the
+       fractional skew.
+     - Not written yet (half-symbol skew run on the model)
+   * - R2-2
+     - Pair A is programmed for 12 symbols of skew. A backward wrap leaves
+       its FIFO one entry over, nothing drains it, and a second backward wrap
+       overflows the spare entry and misaligns every later output.
+     - High
+     - After a backward wrap the surplus symbol leaves with a second valid
+       pulse in a spare cycle, so every FIFO returns to its programmed depth.
+       Stated in the specification.
+     - Not written yet (realignment not built)
+   * - R2-3
+     - A fault 10 m down the cable returns near tap 20, in the head bank,
+       but the diagnostics search only the tail bank and report a smaller
+       tail reflection with the wrong distance.
+     - Medium
+     - The search covers both banks from a programmable first tap, with head
+       and tail values on one scale. Stated in the specification.
+     - Not written yet (diagnostics not built)

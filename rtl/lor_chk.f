@@ -1,0 +1,1 @@
+// Bound checkers, simulation and lint only
