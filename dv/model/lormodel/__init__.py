@@ -1,0 +1,48 @@
+"""Bit-exact reference model of the Lorient-EC receive DSP.
+
+Usage::
+
+    from lormodel import RefModel, Config
+    cfg = Config()                      # every register field at its reset value
+    cfg.write(addr, value, strobe=0xF)  # APB write, returns False for PSLVERR
+    cfg.read(addr)                      # readback, status as held in the last window stepped
+    m = RefModel(cfg, reduced=False)
+    out = m.step(adc, tx, lpi=0, data_start=0)
+
+step() is called once per window T with ADC word T and transmit word T
+(lists of four ints, pair 0 first, signed or raw two's complement) and the
+PCS inputs sampled with that word. It returns a StepOut with the values the
+block holds at its ports during window T, which depend on words up to T-1
+only:
+
+    pga, phase_code, role_master, seq_state, tx_mode, irq
+    rx_valid                       pcs_rx_valid_o pulses in slot 0 of window T
+    rx_soft, rx_dec, rx_erasure    per logical lane, signed, 0 while not valid
+    debug                          internal streams held in window T
+
+The datapath uses m.cfg as it stands when step(T) is called, so a write that
+takes effect in window T is applied to cfg before step(T).
+
+Debug streams are per pair (per canceller for nx) and belong to these
+indices: ec, nx and est (ec plus the three NEXT estimates) to T-4, xf to T-6,
+s to T-8, and the slicer results e, v, x, a, soft, dec, mode, qualify (the
+slicer's own bit) and impulse to T-9. Loop values are those held in window T:
+q (effective qualify Q[T]), gain, gain_acc, w, blw_acc, phi, integ, ted
+(the detector output of window T), clip_block, mse_acc and state. Streams are looked up when first read, so read
+them within a few hundred windows.
+
+Other calls:
+
+    m.coefficients()        full registers held in the next window, per group
+                            (ec_head, ec_tail, next, ffe, dfe)
+    m.coefficients(landed=True)   including the updates read in the last window
+    m.export_dfe()          stated DFE taps (register >> 8) per physical pair
+    m.set_coefficients(ffe=array, ...)   preload whole registers
+    m.reset()               datapath soft reset, registers kept
+    m.next_status()         status registers as held in the next window
+"""
+
+from .config import Config, Settings
+from .model import RefModel, StepOut
+
+__all__ = ["Config", "RefModel", "Settings", "StepOut"]

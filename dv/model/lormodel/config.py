@@ -1,0 +1,260 @@
+"""Register file of lor_csr as the datapath and software see it."""
+
+from dataclasses import dataclass
+
+BLOCK_ID = 0x4C4F4543
+
+# Addresses
+ID = 0x0000
+CTRL = 0x0004
+STATUS = 0x0008
+IRQ_STATUS = 0x000C
+IRQ_ENABLE = 0x0010
+DURATION_AGC = 0x0014
+DURATION_ECHO = 0x0018
+DURATION_FFE = 0x001C
+DURATION_NEXT = 0x0020
+DURATION_DFE = 0x0024
+DURATION_REFRESH = 0x0028
+GROUP_EC_HEAD = 0x0030
+GROUP_EC_TAIL = 0x0034
+GROUP_NEXT = 0x0038
+GROUP_FFE = 0x003C
+GROUP_DFE = 0x0040
+LOOP_START = 0x0044
+LOOP_GAIN = 0x0048
+GAIN_INIT = 0x004C
+AGC = 0x0050
+IMPULSE = 0x0054
+MSE_CTRL = 0x0058
+SKEW = 0x0060
+PAIR_MAP = 0x0064
+MSE_BASE = 0x0080
+COUNT_BASE = 0x0090
+PGA = 0x00A0
+PHASE = 0x00A4
+GAIN_BASE = 0x00A8
+COEF_WINDOW = 0x8000
+
+# Writable registers: reset value and implemented bits
+RW_REGS = {
+    CTRL: (0, 0x0000_0037),
+    IRQ_ENABLE: (0, 0x0000_0007),
+    DURATION_AGC: (8192, 0x000F_FFFF),
+    DURATION_ECHO: (120000, 0x000F_FFFF),
+    DURATION_FFE: (80000, 0x000F_FFFF),
+    DURATION_NEXT: (60000, 0x000F_FFFF),
+    DURATION_DFE: (60000, 0x000F_FFFF),
+    DURATION_REFRESH: (256, 0x000F_FFFF),
+    GROUP_EC_HEAD: (0x0200_0D0A, 0x8F1F_1F1F),
+    GROUP_EC_TAIL: (0x0200_110E, 0x8F1F_1F1F),
+    GROUP_NEXT: (0x0400_0F0C, 0x8F1F_1F1F),
+    GROUP_FFE: (0x0300_0A07, 0x8F1F_1F1F),
+    GROUP_DFE: (0x0500_0200, 0x8F1F_1F1F),
+    LOOP_START: (0x0003_0303, 0x000F_0F0F),
+    LOOP_GAIN: (0x0E0C_0610, 0x1F1F_1F1F),
+    GAIN_INIT: (128, 0x0000_FFFF),
+    AGC: (0x0180_0300, 0x07FF_07FF),
+    IMPULSE: (0x0000_0010, 0x3FFF_00FF),
+    MSE_CTRL: (10, 0x0000_000F),
+    SKEW: (0, 0x0000_FFFF),
+    PAIR_MAP: (0x0000_00E4, 0x0000_0FFF),
+}
+
+STATUS_REGS = (
+    {STATUS, PGA, PHASE}
+    | {MSE_BASE + 4 * p for p in range(4)}
+    | {COUNT_BASE + 4 * p for p in range(4)}
+    | {GAIN_BASE + 4 * p for p in range(4)}
+)
+
+GROUP_ADDRS = (GROUP_EC_HEAD, GROUP_EC_TAIL, GROUP_NEXT, GROUP_FFE, GROUP_DFE)
+
+IRQ_EXPORT_READY = 1
+IRQ_DATA_MODE = 2
+IRQ_CLIP = 4
+
+SKEW_MAX = 12
+
+
+@dataclass(frozen=True)
+class Group:
+    mu_acquire: int
+    mu_track: int
+    leak: int
+    start: int
+    freeze: bool
+
+
+@dataclass(frozen=True)
+class Settings:
+    """Decoded configuration copy, as the datapath holds it for one window."""
+    start: bool
+    soft_reset: bool
+    role_master: int
+    ref_pair: int
+    dur_agc: int
+    dur_echo: int
+    dur_ffe: int
+    dur_next: int
+    dur_dfe: int
+    dur_refresh: int
+    groups: tuple
+    start_gain: int
+    start_blw: int
+    start_ted: int
+    gain_shift: int
+    blw_shift: int
+    ted_kp: int
+    ted_ki: int
+    gain_init: int
+    agc_high: int
+    agc_low: int
+    clip_hold: int
+    impulse_threshold: int
+    mse_shift: int
+    skew: tuple
+    pair_map: tuple
+    polarity: tuple
+
+
+def _field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+class Config:
+    """Register copy of the block.
+
+    write() and read() decode exactly as lor_csr does. Status registers are
+    read from the RefModel attached to this copy, as held in the window that
+    the model stepped last.
+    """
+
+    def __init__(self):
+        self.regs = {addr: reset for addr, (reset, _) in RW_REGS.items()}
+        self.irq_status = 0
+        self.model = None
+        self._settings = None
+
+    # APB side
+    @staticmethod
+    def is_mapped(addr):
+        addr &= 0xFFFC
+        if addr >= COEF_WINDOW:
+            return False
+        return addr == ID or addr == IRQ_STATUS or addr in RW_REGS or addr in STATUS_REGS
+
+    def slverr(self, addr):
+        return not self.is_mapped(addr)
+
+    def write(self, addr, value, strobe=0xF):
+        """Applies an APB write. Returns False when lor_csr answers PSLVERR."""
+        addr &= 0xFFFC
+        if not self.is_mapped(addr):
+            return False
+        byte_mask = 0
+        for byte in range(4):
+            if strobe >> byte & 1:
+                byte_mask |= 0xFF << (8 * byte)
+        value &= 0xFFFF_FFFF
+        if addr == IRQ_STATUS:
+            self.irq_status &= ~(value & byte_mask) & 0x7
+        elif addr in RW_REGS:
+            mask = RW_REGS[addr][1] & byte_mask
+            self.regs[addr] = (self.regs[addr] & ~mask) | (value & mask)
+            self._settings = None
+        return True
+
+    def read(self, addr):
+        addr &= 0xFFFC
+        if not self.is_mapped(addr):
+            return 0
+        if addr == ID:
+            return BLOCK_ID
+        if addr == IRQ_STATUS:
+            return self.irq_status
+        if addr in RW_REGS:
+            return self.regs[addr]
+        return self._read_status(addr)
+
+    @property
+    def irq(self):
+        return int(self.irq_status & self.regs[IRQ_ENABLE] != 0)
+
+    def raise_irq(self, bits):
+        self.irq_status |= bits & 0x7
+
+    def _read_status(self, addr):
+        if self.model is None:
+            status = _reset_status()
+        else:
+            status = self.model.status
+        if addr == STATUS:
+            return (status["state"] | status["export_ready"] << 4
+                    | status["dp_ready"] << 5 | status["data_mode"] << 6)
+        if addr == PGA:
+            return sum(code << (8 * p) for p, code in enumerate(status["pga"]))
+        if addr == PHASE:
+            return status["phase_code"]
+        if addr < COUNT_BASE:
+            return status["mse"][(addr - MSE_BASE) >> 2]
+        if addr < PGA:
+            pair = (addr - COUNT_BASE) >> 2
+            return status["clip_count"][pair] | status["impulse_count"][pair] << 16
+        return status["gain"][(addr - GAIN_BASE) >> 2]
+
+    # Datapath side
+    def settings(self):
+        if self._settings is None:
+            self._settings = self._decode()
+        return self._settings
+
+    def _decode(self):
+        r = self.regs
+        ctrl = r[CTRL]
+        groups = []
+        for addr in GROUP_ADDRS:
+            v = r[addr]
+            groups.append(Group(mu_acquire=_field(v, 0, 5), mu_track=_field(v, 8, 5),
+                                leak=_field(v, 16, 5), start=_field(v, 24, 4),
+                                freeze=bool(v >> 31 & 1)))
+        loop_start = r[LOOP_START]
+        loop_gain = r[LOOP_GAIN]
+        pair_map = r[PAIR_MAP]
+        return Settings(
+            start=bool(ctrl & 1),
+            soft_reset=bool(ctrl >> 1 & 1),
+            role_master=ctrl >> 2 & 1,
+            ref_pair=_field(ctrl, 4, 2),
+            dur_agc=r[DURATION_AGC],
+            dur_echo=r[DURATION_ECHO],
+            dur_ffe=r[DURATION_FFE],
+            dur_next=r[DURATION_NEXT],
+            dur_dfe=r[DURATION_DFE],
+            dur_refresh=r[DURATION_REFRESH],
+            groups=tuple(groups),
+            start_gain=_field(loop_start, 0, 4),
+            start_blw=_field(loop_start, 8, 4),
+            start_ted=_field(loop_start, 16, 4),
+            gain_shift=_field(loop_gain, 0, 5),
+            blw_shift=_field(loop_gain, 8, 5),
+            ted_kp=_field(loop_gain, 16, 5),
+            ted_ki=_field(loop_gain, 24, 5),
+            gain_init=r[GAIN_INIT],
+            agc_high=_field(r[AGC], 0, 11),
+            agc_low=_field(r[AGC], 16, 11),
+            clip_hold=_field(r[IMPULSE], 0, 8),
+            impulse_threshold=_field(r[IMPULSE], 16, 14),
+            mse_shift=r[MSE_CTRL],
+            skew=tuple(min(_field(r[SKEW], 4 * p, 4), SKEW_MAX) for p in range(4)),
+            pair_map=tuple(_field(pair_map, 2 * i, 2) for i in range(4)),
+            polarity=tuple(_field(pair_map, 8 + i, 1) for i in range(4)),
+        )
+
+
+def _reset_status():
+    return {
+        "state": 0, "export_ready": 0, "dp_ready": 1, "data_mode": 0,
+        "pga": (32,) * 4, "phase_code": 0, "mse": (0,) * 4,
+        "clip_count": (0,) * 4, "impulse_count": (0,) * 4, "gain": (128,) * 4,
+    }

@@ -1,0 +1,168 @@
+import numpy as np
+import pytest
+
+from model_drive import Run, short_config
+
+AGGRESSORS = [a for p in range(4) for a in range(4) if a != p]
+VICTIMS = [c // 3 for c in range(12)]
+
+# group register: mu_acquire, mu_track, leak, start
+GROUPS = {
+    "ec_head": (0x30, 3, 4, 6, 2),
+    "ec_tail": (0x34, 5, 6, 0, 2),
+    "next": (0x38, 4, 5, 3, 4),
+    "ffe": (0x3C, 6, 7, 5, 3),
+    "dfe": (0x40, 0, 2, 4, 5),
+}
+WIDTHS = {"ec_head": 26, "ec_tail": 20, "next": 22, "ffe": 22, "dfe": 20}
+
+
+def group_word(mu_acquire, mu_track, leak, start, freeze=False):
+    return mu_acquire | mu_track << 8 | leak << 16 | start << 24 | int(freeze) << 31
+
+
+def rnd(v, s):
+    return v if s == 0 else (v + (1 << (s - 1))) >> s
+
+
+def tz(v, s):
+    return np.where(v >= 0, v >> s, -((-v) >> s))
+
+
+def sat(v, w):
+    return np.clip(v, -(1 << (w - 1)), (1 << (w - 1)) - 1)
+
+
+def phases(reduced):
+    """Round phase of every tap, worked out from the slot table rules."""
+    ec_taps = 32 if reduced else 224
+    class_size = [len(range(c, ec_taps, 3)) for c in range(3)]
+    echo = np.array([(j // 3) % 4 for j in range(ec_taps)])
+    ffe = []
+    for k in range(16):
+        c = 0 if k < 5 else 1 if k < 10 else 2
+        ffe.append((class_size[c] + k - 5 * c) % 4)
+    nxt = np.array([(j // 3) % 4 for j in range(12 if reduced else 48)])
+    dfe = np.array([((k - 1) % 12) // 3 for k in range(1, 25)])
+    return echo, np.array(ffe), nxt, dfe
+
+
+def lms_run(reduced, count=420, seed=4, ref_pair=2, threshold=300, frozen=()):
+    cfg = short_config(agc=1, echo=40, ffe=40, nxt=40, dfe=150, **{"0x4C": 256})
+    for name, (addr, acq, track, leak, start) in GROUPS.items():
+        cfg.write(addr, group_word(acq, track, leak, start, name in frozen))
+    cfg.write(0x04, 1 | ref_pair << 4)
+    cfg.write(0x54, threshold << 16 | 3)
+    run = Run(cfg, reduced=reduced, keep_coefficients=True)
+    rng = np.random.default_rng(seed)
+    head = 8 if reduced else 32
+    run.model.set_coefficients(ec_head=rng.integers(-(1 << 20), 1 << 20, (4, head)),
+                               dfe=rng.integers(-(1 << 12), 1 << 12, (4, 24)))
+    adc = rng.integers(-300, 300, (count, 4))
+    adc[rng.random((count, 4)) < 0.004] = 1023
+    tx = rng.integers(-512, 512, (count, 4))
+    run.run(adc.tolist(), tx.tolist())
+    return run, cfg
+
+
+def expected_q(run, hold):
+    states = run.loops["state"]
+    clip_block = np.zeros(4, dtype=np.int64)
+    q = []
+    for T in range(len(states)):
+        own = run.streams["qualify"][T] != 0
+        q.append(own & (clip_block == 0) & (states[T] not in (8, 9)))
+        clipped = np.isin(np.array(run.adc[T]), (-1024, 1023))
+        clip_block = np.where(clipped, 24 + hold, np.maximum(clip_block - 1, 0))
+    return np.array(q)
+
+
+@pytest.mark.parametrize("reduced", [False, True])
+def test_partial_update_bit_exact(reduced):
+    run, cfg = lms_run(reduced)
+    ref_pair = 2
+    states = run.loops["state"]
+    coef = run.coefficients
+    tx = np.array(run.tx)
+    xf = np.array(run.streams["xf"])      # window W holds xf(W - 6)
+    a_hist = np.array(run.streams["a"])   # window W holds a(W - 9)
+    q_all = expected_q(run, 3)
+    assert np.array_equal(q_all, np.array(run.loops["q"]))
+    echo_phase, ffe_phase, next_phase, dfe_phase = phases(reduced)
+    head = 8 if reduced else 32
+
+    def tx_at(pair, index):
+        index = np.asarray(index)
+        return np.where(index >= 0, tx[np.maximum(index, 0), pair], 0)
+
+    def xf_at(index):
+        window = np.asarray(index) + 6
+        return np.where(window >= 0, xf[np.maximum(window, 0)].T, 0)
+
+    def a_at(index):
+        window = np.asarray(index) + 9
+        return np.where(window >= 0, a_hist[np.maximum(window, 0)].T, 1)
+
+    counts = {name: 0 for name in GROUPS}
+    for T in range(1, len(states) - 2):
+        state = states[T]
+        e = np.array(run.streams["e"][T])
+        q = q_all[T]
+        before, visible, after = coef[T], coef[T + 1], coef[T + 2]
+        for name, (addr, acq, track, leak, start) in GROUPS.items():
+            enabled = 2 <= state <= 7 and state >= start and not (name == "dfe" and state >= 6)
+            mu = acq if state == start else track
+            c = before[name]
+            if name == "ec_head":
+                taps = np.nonzero(echo_phase[:head] == T % 4)[0]
+                reg = np.array([tx_at(p, T - 11 - taps) for p in range(4)])
+                mask = np.repeat(q[:, None], len(taps), axis=1)
+                step = rnd(e[:, None] * reg, mu)
+            elif name == "ec_tail":
+                taps = np.nonzero(echo_phase[head:] == T % 4)[0]
+                reg = np.array([tx_at(p, T - 11 - head - taps) for p in range(4)])
+                mask = np.repeat(q[:, None], len(taps), axis=1)
+                step = rnd(e[:, None] * reg, mu)
+            elif name == "next":
+                taps = np.nonzero(next_phase == T % 4)[0]
+                reg = np.array([tx_at(AGGRESSORS[k], T - 11 - taps) for k in range(12)])
+                mask = np.repeat(q[VICTIMS][:, None], len(taps), axis=1)
+                step = rnd(e[VICTIMS][:, None] * reg, mu)
+            elif name == "ffe":
+                taps = np.nonzero((ffe_phase == T % 4) & (np.arange(16) != 2))[0]
+                reg = xf_at(T - 9 - taps)
+                mask = np.repeat(q[:, None], len(taps), axis=1)
+                mask[ref_pair, taps == 1] = False
+                step = -rnd(e[:, None] * reg, mu)
+            else:
+                taps = np.nonzero(dfe_phase == T % 4)[0]
+                reg = a_at(T - 9 - (taps + 1))
+                mask = np.repeat(q[:, None], len(taps), axis=1)
+                step = rnd(e[:, None] * reg, mu)
+            lk = tz(c[:, taps], leak) if leak else 0
+            new = sat(c[:, taps] + step - lk, WIDTHS[name])
+            expected = np.where(mask & enabled, new, c[:, taps])
+            assert np.array_equal(after[name][:, taps], expected), (T, name)
+            assert np.array_equal(visible[name][:, taps], c[:, taps]), (T, name)
+            counts[name] += int(np.count_nonzero(expected != c[:, taps]))
+    # every group was really updated, and fixed taps never moved
+    assert all(counts[name] > 50 for name in GROUPS), counts
+    ffe_all = np.array([c["ffe"] for c in coef])
+    assert np.all(ffe_all[:, :, 2] == 4096 << 8)
+    assert np.all(ffe_all[:, ref_pair, 1] == 0)
+    assert np.any(ffe_all[:, (ref_pair + 1) % 4, 1] != 0)
+    # the clip hold and the impulse threshold both skipped updates
+    assert not q_all[100:].all()
+
+
+def test_frozen_group_untouched():
+    run, _ = lms_run(False, count=200, frozen=("ec_tail", "ffe"))
+    first, last = run.coefficients[0], run.coefficients[-1]
+    assert np.array_equal(first["ec_tail"], last["ec_tail"])
+    assert np.array_equal(first["ffe"], last["ffe"])
+    assert not np.array_equal(first["ec_head"], last["ec_head"])
+
+
+def test_export_dfe_is_stated_taps():
+    run, _ = lms_run(False, count=60)
+    assert np.array_equal(run.model.export_dfe(), run.model.coefficients(landed=True)["dfe"] >> 8)
