@@ -1,0 +1,14 @@
+// Sequencer checker binding
+bind lor_seq lor_seq_chk u_lor_seq_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .tb_i(tb_i),
+    .cfg_i(cfg_i),
+    .afe_seq_lpi_s0_i(afe_seq_lpi_s0_i),
+    .afe_seq_data_start_s0_i(afe_seq_data_start_s0_i),
+    .seq_all_state_o(seq_all_state_o),
+    .seq_lms_group_o(seq_lms_group_o),
+    .seq_all_loop_o(seq_all_loop_o),
+    .seq_csr_export_ready_o(seq_csr_export_ready_o),
+    .seq_pcs_tx_mode_o(seq_pcs_tx_mode_o)
+);

@@ -1,0 +1,198 @@
+// Sequencer checker
+// The reset both disables the assertions and clears the flops asynchronously
+// verilator lint_off SYNCASYNCNET
+module lor_seq_chk
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input timebase_t tb_i,
+    input csr_cfg_t cfg_i,
+    input logic afe_seq_lpi_s0_i,
+    input logic afe_seq_data_start_s0_i,
+    input seq_state_e seq_all_state_o,
+    input group_ctrl_t [NumGroups-1:0] seq_lms_group_o,
+    input loop_ctrl_t seq_all_loop_o,
+    input logic seq_csr_export_ready_o,
+    input logic [1:0] seq_pcs_tx_mode_o
+);
+
+  // Checks start once a reset has been seen, so the unknown contents before
+  // the first reset do not count
+  logic reset_seen_q;
+  logic checks_off;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+  end
+
+  assign checks_off = !rst_ni || !reset_seen_q;
+
+  localparam int unsigned DurW = 20;
+
+  logic window_load;
+  seq_state_e state;
+
+  assign window_load = tb_i.win_edge & tb_i.run;
+  assign state = seq_all_state_o;
+
+  function automatic seq_state_e successor(seq_state_e current);
+    unique case (current)
+      SeqIdle: return SeqAgc;
+      SeqAgc: return SeqEcho;
+      SeqEcho: return SeqFfe;
+      SeqFfe: return SeqNext;
+      SeqNext: return SeqDfe;
+      SeqDfe: return SeqExport;
+      SeqExport: return SeqData;
+      SeqData: return SeqQuiet;
+      SeqQuiet: return SeqRefresh;
+      SeqRefresh: return SeqData;
+      default: return SeqIdle;
+    endcase
+  endfunction
+
+  function automatic logic [DurW-1:0] duration_of(seq_state_e current, csr_cfg_t cfg);
+    unique case (current)
+      SeqAgc: return cfg.dur_agc;
+      SeqEcho: return cfg.dur_echo;
+      SeqFfe: return cfg.dur_ffe;
+      SeqNext: return cfg.dur_next;
+      SeqDfe: return cfg.dur_dfe;
+      SeqRefresh: return cfg.dur_refresh;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic is_timed(seq_state_e current);
+    return current inside {SeqAgc, SeqEcho, SeqFfe, SeqNext, SeqDfe, SeqRefresh};
+  endfunction
+
+  // Windows spent in the current state, counted apart from the design. The
+  // length check is dropped for a phase whose duration was reprogrammed.
+  seq_state_e state_prev_q;
+  logic [DurW-1:0] duration_prev_q;
+  logic [DurW:0] windows_q;
+  logic duration_moved_q;
+  logic [DurW-1:0] duration;
+  logic [DurW:0] length;
+  logic entered;
+
+  assign duration = duration_of(state, cfg_i);
+  assign length   = (duration == '0) ? (DurW + 1)'(1) : {1'b0, duration};
+  assign entered  = (state != state_prev_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_prev_q <= SeqIdle;
+      duration_prev_q <= '0;
+      windows_q <= '0;
+      duration_moved_q <= 1'b0;
+    end else begin
+      state_prev_q <= state;
+      duration_prev_q <= duration;
+      if (entered) begin
+        windows_q <= '0;
+        duration_moved_q <= 1'b0;
+      end else begin
+        if (window_load && windows_q != '1) windows_q <= windows_q + 1'b1;
+        if (duration != duration_prev_q) duration_moved_q <= 1'b1;
+      end
+    end
+  end
+
+  // Legal state and moves
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (checks_off) state <= SeqRefresh);
+
+  a_state_at_window_edge :
+  assert property (@(posedge clk_i) disable iff (checks_off) !window_load |=> $stable(state));
+
+  a_state_move :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=> (state == $past(
+      state
+  ) || state == successor(
+      $past(state)
+  )));
+
+  a_idle_waits_for_start :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqIdle && !cfg_i.start) |=> state == SeqIdle);
+
+  a_export_waits_for_pcs :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqExport) |=> (state == SeqData) == $past(
+      afe_seq_data_start_s0_i
+  ));
+
+  a_data_follows_lpi :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqData) |=> (state == SeqQuiet) == $past(
+      afe_seq_lpi_s0_i
+  ));
+
+  a_quiet_follows_lpi :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqQuiet) |=> (state == SeqRefresh) == !$past(
+      afe_seq_lpi_s0_i
+  ));
+
+  // Timed phases last exactly their duration
+  a_phase_length :
+  assert property (@(posedge clk_i) disable iff (checks_off) (window_load && is_timed(
+      state
+  ) && !duration_moved_q && duration == duration_prev_q) |=> (state != $past(
+      state
+  )) == ($past(
+      windows_q
+  ) + 1'b1 >= $past(
+      length
+  )));
+
+  // Output decodes
+  a_low_power_quiet :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (state inside {SeqQuiet, SeqRefresh}) |->
+      (seq_all_loop_o == loop_ctrl_t
+'{hold: 1'b1, default: 1'b0}
+  ));
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    a_group_idle :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state inside {SeqIdle, SeqAgc, SeqQuiet, SeqRefresh}) |-> !seq_lms_group_o[g].enable);
+
+    a_group_frozen :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        cfg_i.group[g].freeze |-> !seq_lms_group_o[g].enable);
+
+    a_group_not_before_start :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        (state < cfg_i.group[g].start_state) |-> !seq_lms_group_o[g].enable);
+  end
+
+  a_dfe_frozen_in_export :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (state >= SeqExport) |-> !seq_lms_group_o[GrpDfe].enable);
+
+  a_export_ready :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      seq_csr_export_ready_o == (state == SeqExport));
+
+  a_tx_mode :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (seq_pcs_tx_mode_o == TxSilence) == (state == SeqIdle) &&
+      (seq_pcs_tx_mode_o == TxData) == (state >= SeqData));
+
+  a_outputs_at_window_edge :
+  assert property (@(posedge clk_i) disable iff (checks_off) !tb_i.win_edge |=> ($stable(
+      seq_lms_group_o
+  ) && $stable(
+      seq_all_loop_o
+  ) && $stable(
+      seq_pcs_tx_mode_o
+  )));
+
+endmodule

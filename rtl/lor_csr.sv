@@ -1,0 +1,415 @@
+// APB4 register block
+//
+// A zero-wait-state APB4 slave holds the control and schedule registers, reads
+// the datapath status and raises the interrupt. The datapath never sees the
+// registers directly. It gets a shadow copy that we load at every window edge,
+// so a setting changes only between two windows.
+module lor_csr
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Accesses are word aligned, the byte offset is ignored
+    input logic [15:0] paddr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes are accepted and ignored
+    input logic [2:0] pprot_i,
+    // Only the window edge of the time base is used here
+    input timebase_t tb_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [31:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
+    output logic irq_o,
+    input logic dp_csr_ready_i,
+    input csr_status_t dp_csr_status_i,
+    input logic rxf_csr_clip_event_i,
+    output logic csr_rst_soft_reset_o,
+    output csr_cfg_t csr_all_cfg_o
+);
+
+  localparam int unsigned DataW = 32;
+  localparam int unsigned WordAddrW = 14;
+  localparam int unsigned IrqW = 3;
+  localparam int unsigned DurW = 20;
+
+  // Read-only and status word addresses
+  localparam logic [WordAddrW-1:0] WordId = 14'h0000;
+  localparam logic [WordAddrW-1:0] WordStatus = 14'h0002;
+  localparam logic [WordAddrW-1:0] WordIrqStatus = 14'h0003;
+  localparam logic [WordAddrW-1:0] WordMse = 14'h0020;
+  localparam logic [WordAddrW-1:0] WordCount = 14'h0024;
+  localparam logic [WordAddrW-1:0] WordPga = 14'h0028;
+  localparam logic [WordAddrW-1:0] WordPhase = 14'h0029;
+  localparam logic [WordAddrW-1:0] WordGain = 14'h002A;
+
+  localparam logic [DataW-1:0] IdValue = 32'h4C4F_4543;
+
+  // Control and status bits
+  localparam int unsigned CtrlStart = 0;
+  localparam int unsigned CtrlSoftReset = 1;
+  localparam int unsigned CtrlRoleMaster = 2;
+  localparam int unsigned CtrlRefPair = 4;
+  localparam int unsigned StatusExportReady = 4;
+  localparam int unsigned StatusDpReady = 5;
+  localparam int unsigned StatusDataMode = 6;
+
+  // Interrupt bits
+  localparam int unsigned IrqExportReady = 0;
+  localparam int unsigned IrqDataMode = 1;
+  localparam int unsigned IrqClip = 2;
+
+  // Read-write registers
+  typedef enum logic [4:0] {
+    RegCtrl,
+    RegIrqEnable,
+    RegDurAgc,
+    RegDurEcho,
+    RegDurFfe,
+    RegDurNext,
+    RegDurDfe,
+    RegDurRefresh,
+    RegGroupEcHead,
+    RegGroupEcTail,
+    RegGroupNext,
+    RegGroupFfe,
+    RegGroupDfe,
+    RegLoopStart,
+    RegLoopGain,
+    RegGainInit,
+    RegAgc,
+    RegImpulse,
+    RegMseCtrl,
+    RegSkew,
+    RegPairMap
+  } rw_reg_e;
+
+  localparam int unsigned NumRwRegs = 21;
+
+  typedef logic [NumRwRegs-1:0][DataW-1:0] rw_image_t;
+
+  function automatic logic [WordAddrW-1:0] rw_word(rw_reg_e reg_index);
+    unique case (reg_index)
+      RegCtrl: return 14'h0001;
+      RegIrqEnable: return 14'h0004;
+      RegDurAgc: return 14'h0005;
+      RegDurEcho: return 14'h0006;
+      RegDurFfe: return 14'h0007;
+      RegDurNext: return 14'h0008;
+      RegDurDfe: return 14'h0009;
+      RegDurRefresh: return 14'h000A;
+      RegGroupEcHead: return 14'h000C;
+      RegGroupEcTail: return 14'h000D;
+      RegGroupNext: return 14'h000E;
+      RegGroupFfe: return 14'h000F;
+      RegGroupDfe: return 14'h0010;
+      RegLoopStart: return 14'h0011;
+      RegLoopGain: return 14'h0012;
+      RegGainInit: return 14'h0013;
+      RegAgc: return 14'h0014;
+      RegImpulse: return 14'h0015;
+      RegMseCtrl: return 14'h0016;
+      RegSkew: return 14'h0018;
+      RegPairMap: return 14'h0019;
+      default: return '1;
+    endcase
+  endfunction
+
+  // Implemented bits, the rest read as 0
+  function automatic logic [DataW-1:0] rw_mask(rw_reg_e reg_index);
+    unique case (reg_index)
+      RegCtrl: return 32'h0000_0037;
+      RegIrqEnable: return 32'h0000_0007;
+      RegDurAgc, RegDurEcho, RegDurFfe, RegDurNext, RegDurDfe, RegDurRefresh: return 32'h000F_FFFF;
+      RegGroupEcHead, RegGroupEcTail, RegGroupNext, RegGroupFfe, RegGroupDfe: return 32'h8F1F_1F1F;
+      RegLoopStart: return 32'h000F_0F0F;
+      RegLoopGain: return 32'h1F1F_1F1F;
+      RegGainInit: return 32'h0000_FFFF;
+      RegAgc: return 32'h07FF_07FF;
+      RegImpulse: return 32'h3FFF_00FF;
+      RegMseCtrl: return 32'h0000_000F;
+      RegSkew: return 32'h0000_FFFF;
+      RegPairMap: return 32'h0000_0FFF;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [DataW-1:0] rw_reset(rw_reg_e reg_index);
+    unique case (reg_index)
+      RegDurAgc: return 32'd8192;
+      RegDurEcho: return 32'd120000;
+      RegDurFfe: return 32'd80000;
+      RegDurNext: return 32'd60000;
+      RegDurDfe: return 32'd60000;
+      RegDurRefresh: return 32'd256;
+      RegGroupEcHead: return 32'h0200_0D0A;
+      RegGroupEcTail: return 32'h0200_110E;
+      RegGroupNext: return 32'h0400_0F0C;
+      RegGroupFfe: return 32'h0300_0A07;
+      RegGroupDfe: return 32'h0500_0200;
+      RegLoopStart: return 32'h0003_0303;
+      RegLoopGain: return 32'h0E0C_0610;
+      RegGainInit: return 32'd128;
+      RegAgc: return 32'h0180_0300;
+      RegImpulse: return 32'h0000_0010;
+      RegMseCtrl: return 32'd10;
+      RegPairMap: return 32'h0000_00E4;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic rw_image_t reset_image();
+    rw_image_t image;
+    for (int i = 0; i < NumRwRegs; i++) begin
+      image[i] = rw_reset(rw_reg_e'(i));
+    end
+    return image;
+  endfunction
+
+  // Field map of the configuration copy. Reserved bits and the interrupt
+  // enable are not part of it.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic group_cfg_t group_fields(logic [DataW-1:0] word);
+    group_cfg_t group;
+    group.mu_acquire = word[4:0];
+    group.mu_track = word[12:8];
+    group.leak = word[20:16];
+    group.start_state = word[27:24];
+    group.freeze = word[31];
+    return group;
+  endfunction
+
+  function automatic csr_cfg_t cfg_fields(rw_image_t image);
+    csr_cfg_t cfg;
+    cfg = '0;
+    cfg.start = image[RegCtrl][CtrlStart];
+    cfg.role_master = image[RegCtrl][CtrlRoleMaster];
+    cfg.ref_pair = image[RegCtrl][CtrlRefPair+:PairIdxW];
+    for (int p = 0; p < NumPairs; p++) begin
+      cfg.skew[p] = image[RegSkew][SkewW*p+:SkewW];
+      cfg.pair_map[p] = image[RegPairMap][PairIdxW*p+:PairIdxW];
+      cfg.polarity[p] = image[RegPairMap][8+p];
+    end
+    cfg.gain_init = image[RegGainInit][GainW-1:0];
+    cfg.gain_shift = image[RegLoopGain][4:0];
+    cfg.blw_shift = image[RegLoopGain][12:8];
+    cfg.ted_kp_shift = image[RegLoopGain][20:16];
+    cfg.ted_ki_shift = image[RegLoopGain][28:24];
+    cfg.agc_high = image[RegAgc][AdcW-1:0];
+    cfg.agc_low = image[RegAgc][16+:AdcW];
+    cfg.clip_hold = image[RegImpulse][ClipHoldW-1:0];
+    cfg.impulse_threshold = image[RegImpulse][16+:ErrW];
+    cfg.mse_shift = image[RegMseCtrl][3:0];
+    cfg.group[GrpEcHead] = group_fields(image[RegGroupEcHead]);
+    cfg.group[GrpEcTail] = group_fields(image[RegGroupEcTail]);
+    cfg.group[GrpNext] = group_fields(image[RegGroupNext]);
+    cfg.group[GrpFfe] = group_fields(image[RegGroupFfe]);
+    cfg.group[GrpDfe] = group_fields(image[RegGroupDfe]);
+    cfg.dur_agc = image[RegDurAgc][DurW-1:0];
+    cfg.dur_echo = image[RegDurEcho][DurW-1:0];
+    cfg.dur_ffe = image[RegDurFfe][DurW-1:0];
+    cfg.dur_next = image[RegDurNext][DurW-1:0];
+    cfg.dur_dfe = image[RegDurDfe][DurW-1:0];
+    cfg.dur_refresh = image[RegDurRefresh][DurW-1:0];
+    cfg.start_gain = image[RegLoopStart][3:0];
+    cfg.start_blw = image[RegLoopStart][11:8];
+    cfg.start_ted = image[RegLoopStart][19:16];
+    return cfg;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // APB transfer phases
+  logic pready_q;
+  logic setup;
+  logic access;
+  logic complete;
+
+  assign setup = psel_i & ~penable_i;
+  assign access = psel_i & penable_i;
+  assign complete = access & pready_q;
+
+  // Address decode and read mux
+  logic [WordAddrW-1:0] word_addr;
+  logic [NumRwRegs-1:0] rw_hit;
+  logic irq_status_hit;
+  logic mapped;
+  logic addr_error;
+  logic [DataW-1:0] read_data;
+  rw_image_t regs_q;
+  logic [IrqW-1:0] irq_status_q;
+
+  assign word_addr = paddr_i[15:2];
+  assign irq_status_hit = (word_addr == WordIrqStatus);
+
+  always_comb begin
+    for (int i = 0; i < NumRwRegs; i++) begin
+      rw_hit[i] = (word_addr == rw_word(rw_reg_e'(i)));
+    end
+  end
+
+  always_comb begin
+    mapped = |rw_hit;
+    read_data = '0;
+
+    for (int i = 0; i < NumRwRegs; i++) begin
+      if (rw_hit[i]) read_data = regs_q[i];
+    end
+
+    if (word_addr == WordId) begin
+      mapped = 1'b1;
+      read_data = IdValue;
+    end
+
+    if (word_addr == WordStatus) begin
+      mapped = 1'b1;
+      read_data[3:0] = dp_csr_status_i.seq_state;
+      read_data[StatusExportReady] = dp_csr_status_i.export_ready;
+      read_data[StatusDpReady] = dp_csr_ready_i;
+      read_data[StatusDataMode] = (dp_csr_status_i.seq_state == SeqData);
+    end
+
+    if (irq_status_hit) begin
+      mapped = 1'b1;
+      read_data[IrqW-1:0] = irq_status_q;
+    end
+
+    if (word_addr == WordPga) begin
+      mapped = 1'b1;
+      for (int p = 0; p < NumPairs; p++) begin
+        read_data[8*p+:PgaW] = dp_csr_status_i.pga[p];
+      end
+    end
+
+    if (word_addr == WordPhase) begin
+      mapped = 1'b1;
+      read_data[PhaseCodeW-1:0] = dp_csr_status_i.phase_code;
+    end
+
+    for (int p = 0; p < NumPairs; p++) begin
+      if (word_addr == WordMse + WordAddrW'(p)) begin
+        mapped = 1'b1;
+        read_data = dp_csr_status_i.mse[p];
+      end
+      if (word_addr == WordCount + WordAddrW'(p)) begin
+        mapped = 1'b1;
+        read_data = {dp_csr_status_i.impulse_count[p], dp_csr_status_i.clip_count[p]};
+      end
+      if (word_addr == WordGain + WordAddrW'(p)) begin
+        mapped = 1'b1;
+        read_data[GainW-1:0] = dp_csr_status_i.gain[p];
+      end
+    end
+  end
+
+  // Every coefficient window access is refused
+  assign addr_error = paddr_i[15] | ~mapped;
+
+  // Read data comes straight from the access cycle, so a status read returns
+  // the value held in the window in which the transfer completes. The error
+  // is captured in the setup cycle and again in every wait cycle, because a
+  // transfer that began during reset had no setup cycle of its own.
+  logic pslverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q <= 1'b1;
+      if (complete) begin
+        pslverr_q <= 1'b0;
+      end else if (setup || access) begin
+        pslverr_q <= addr_error;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign prdata_o  = (access && !pwrite_i && !addr_error) ? read_data : '0;
+  assign pslverr_o = pslverr_q;
+
+  // Register writes
+  logic write;
+  logic [DataW-1:0] byte_mask;
+
+  assign write = complete & pwrite_i & ~addr_error;
+
+  always_comb begin
+    for (int b = 0; b < DataW / 8; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_q <= reset_image();
+    end else begin
+      for (int i = 0; i < NumRwRegs; i++) begin
+        if (write && rw_hit[i]) begin
+          regs_q[i] <= ((regs_q[i] & ~byte_mask) | (pwdata_i & byte_mask)) & rw_mask(rw_reg_e'(i));
+        end
+      end
+    end
+  end
+
+  // Interrupt events
+  logic export_ready_q;
+  logic [3:0] state_q;
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_clear;
+  logic [IrqW-1:0] irq_enable;
+  logic irq_q;
+
+  // Data mode is flagged on the switch from export only, so the return from
+  // refresh after every low-power period raises nothing
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqExportReady] = dp_csr_status_i.export_ready & ~export_ready_q;
+    irq_set[IrqDataMode] = (dp_csr_status_i.seq_state == SeqData) && (state_q == SeqExport);
+    irq_set[IrqClip] = rxf_csr_clip_event_i;
+  end
+
+  // A set in the same cycle as a clear wins, so no event is lost
+  assign irq_clear  = (write && irq_status_hit) ? (pwdata_i[IrqW-1:0] & byte_mask[IrqW-1:0]) : '0;
+  assign irq_enable = regs_q[RegIrqEnable][IrqW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      export_ready_q <= 1'b0;
+      state_q <= SeqIdle;
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      export_ready_q <= dp_csr_status_i.export_ready;
+      state_q <= dp_csr_status_i.seq_state;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q <= |(irq_status_q & irq_enable);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Datapath configuration copy. It follows the registers in every cycle
+  // while the datapath is in reset, so the first window starts with the
+  // current values.
+  csr_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= cfg_fields(reset_image());
+    end else if (tb_i.win_edge || !dp_csr_ready_i) begin
+      cfg_q <= cfg_fields(regs_q);
+    end
+  end
+
+  assign csr_all_cfg_o = cfg_q;
+  assign csr_rst_soft_reset_o = regs_q[RegCtrl][CtrlSoftReset];
+
+endmodule

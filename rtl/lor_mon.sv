@@ -1,0 +1,171 @@
+// Error monitor
+//
+// Each pair keeps a 40-bit leaky sum of its squared slicer error and a
+// saturating count of impulse errors. The square is formed in slot 0, the sum
+// is reduced and its low half added in slot 1, and the high half is added at
+// the window edge, so no stage carries more than a 21-bit add. The MSE status
+// is a decode of the held sum.
+module lor_mon
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the mse shift, the mse enable and the error fields are used here
+    input timebase_t tb_i,
+    input csr_cfg_t cfg_i,
+    input loop_ctrl_t seq_mon_loop_i,
+    input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [NumPairs-1:0][31:0] mon_csr_mse_o,
+    output logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o
+);
+
+  // The sum is worked one bit wider than the register to see the overflow,
+  // and the square is formed in that width so its carry-save rows add up
+  // modulo 2^41 without a separate carry fix.
+  localparam int unsigned SumW = MseAccW + 1;
+  localparam int unsigned LowW = 21;
+  localparam int unsigned HighW = SumW - LowW;
+  localparam int unsigned SquareAW = SumW - ErrW;
+  localparam int unsigned MseW = 32;
+
+  logic window_load;
+  logic square_load;
+  logic low_load;
+
+  assign window_load = tb_i.win_edge & tb_i.run;
+  assign square_load = tb_i.run & (tb_i.slot == 2'd0);
+  assign low_load = tb_i.run & (tb_i.slot == 2'd1);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    logic signed [ErrW-1:0] err;
+    logic update;
+    logic [MseAccW-1:0] acc_q;
+
+    assign err = slc_mon_out_s9_i[p].err;
+    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid;
+
+    // Squared error and leak term
+    logic [SumW-1:0] square_sum;
+    logic [SumW-1:0] square_carry;
+    logic [SumW-1:0] square_sum_q;
+    logic [SumW-1:0] square_carry_q;
+    logic [MseAccW-1:0] leak_q;
+
+    lor_booth_mul #(
+        .AW(SquareAW),
+        .BW(ErrW)
+    ) u_square (
+        .a_i(SquareAW'(err)),
+        .b_i(err),
+        .sum_o(square_sum),
+        .carry_o(square_carry)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        square_sum_q <= '0;
+        square_carry_q <= '0;
+        leak_q <= '0;
+      end else if (square_load) begin
+        square_sum_q <= square_sum;
+        square_carry_q <= square_carry;
+        leak_q <= acc_q >> cfg_i.mse_shift;
+      end
+    end
+
+    // Carry-save reduction of acc - leak + square. The +1 of the negated leak
+    // goes into the free low bit of the first carry row.
+    logic [SumW-1:0] row_acc;
+    logic [SumW-1:0] row_leak;
+    logic [SumW-1:0] first_sum;
+    logic [SumW-1:0] first_carry;
+    logic [SumW-1:0] second_sum;
+    logic [SumW-1:0] second_carry;
+    logic [  LowW:0] low_add;
+
+    assign row_acc = SumW'(acc_q);
+    assign row_leak = ~SumW'(leak_q);
+    assign first_sum = row_acc ^ row_leak ^ square_sum_q;
+    assign first_carry = {
+      (row_acc[SumW-2:0] & row_leak[SumW-2:0]) |
+      (row_acc[SumW-2:0] & square_sum_q[SumW-2:0]) |
+      (row_leak[SumW-2:0] & square_sum_q[SumW-2:0]),
+      1'b1
+    };
+    assign second_sum = first_sum ^ first_carry ^ square_carry_q;
+    assign second_carry = {
+      (first_sum[SumW-2:0] & first_carry[SumW-2:0]) |
+      (first_sum[SumW-2:0] & square_carry_q[SumW-2:0]) |
+      (first_carry[SumW-2:0] & square_carry_q[SumW-2:0]),
+      1'b0
+    };
+    assign low_add = {1'b0, second_sum[LowW-1:0]} + {1'b0, second_carry[LowW-1:0]};
+
+    // Split add
+    logic [LowW-1:0] low_q;
+    logic low_carry_q;
+    logic [HighW-1:0] high_sum_q;
+    logic [HighW-1:0] high_carry_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low_q <= '0;
+        low_carry_q <= 1'b0;
+        high_sum_q <= '0;
+        high_carry_q <= '0;
+      end else if (low_load) begin
+        low_q <= low_add[LowW-1:0];
+        low_carry_q <= low_add[LowW];
+        high_sum_q <= second_sum[SumW-1:LowW];
+        high_carry_q <= second_carry[SumW-1:LowW];
+      end
+    end
+
+    logic [HighW-1:0] high;
+    logic [SumW-1:0] total;
+    logic [MseAccW-1:0] acc_d;
+
+    assign high  = high_sum_q + high_carry_q + HighW'(low_carry_q);
+    assign total = {high, low_q};
+
+    // The sum saturates instead of wrapping, so a large error never reads
+    // back as a small MSE
+    always_comb begin
+      if (!update) begin
+        acc_d = acc_q;
+      end else if (total[MseAccW]) begin
+        acc_d = '1;
+      end else begin
+        acc_d = total[MseAccW-1:0];
+      end
+    end
+
+    // MSE status. It is decoded from the held sum with the shift of the same
+    // window, so a read always sees the pair of values the datapath holds.
+    logic [MseAccW-1:0] mse_scaled;
+
+    assign mse_scaled = acc_q >> cfg_i.mse_shift;
+    assign mon_csr_mse_o[p] = (|mse_scaled[MseAccW-1:MseW]) ? '1 : mse_scaled[MseW-1:0];
+
+    // Impulse counter
+    logic [ClipCountW-1:0] impulse_q;
+    logic impulse_step;
+
+    assign impulse_step = update & slc_mon_out_s9_i[p].impulse & ~&impulse_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acc_q <= '0;
+        impulse_q <= '0;
+      end else if (window_load) begin
+        acc_q <= acc_d;
+        impulse_q <= impulse_q + ClipCountW'(impulse_step);
+      end
+    end
+
+    assign mon_csr_impulse_count_o[p] = impulse_q;
+  end
+
+endmodule
