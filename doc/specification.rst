@@ -226,8 +226,10 @@ Qualify
 
 The slicer sets its own qualify for index ``n`` when the index is valid
 (``n >= 0``), the pair is in training or data mode or in residual mode during
-the echo state, ``|e| < IMPULSE.THRESHOLD`` (a threshold of 0 disables the
-test) and ``n`` lies outside every switch window. The effective qualify
+the echo state, the error is no impulse and ``n`` lies outside the pair's own
+switch window. An impulse is an error with ``|e| >= IMPULSE.THRESHOLD`` in
+training or data mode (a threshold of 0 disables the test). Residual-mode
+errors are never impulses, because there the error is the whole residual. The effective qualify
 ``Q_p[T]`` that every consumer uses in window ``T`` is that bit for index
 ``T - 9``, and the clip block of the pair is zero, and the sequencer is not in
 quiet or refresh.
@@ -237,8 +239,8 @@ The clip block is a counter per pair: ``cb[T+1] = 24 + CLIP.HOLD`` when
 in every FFE window whose error arrives within the next 24 windows, so the
 counter covers all of them plus the programmed hold.
 
-An impulse (``|e| >= THRESHOLD`` in training or data mode) also increments
-the pair's impulse counter.
+An impulse also increments the pair's impulse counter (16 bits, saturating)
+while the monitor runs (AGC to data).
 
 LMS engine
 ----------

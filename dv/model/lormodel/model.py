@@ -313,12 +313,12 @@ class RefModel:
                 e, v, x, soft, dec, a = slice_training(s, dfe_sum[p])
             else:
                 e, v, x, soft, dec = slice_data(s, rebuild_sum[p])
-            large = threshold != 0 and abs(e) >= threshold
-            qualify = n >= 0 and not large and (mode != RESIDUAL or self.state == ECHO)
+            # The impulse test only applies where the error is small by design
+            impulse = n >= 0 and mode != RESIDUAL and threshold != 0 and abs(e) >= threshold
+            qualify = n >= 0 and not impulse and (mode != RESIDUAL or self.state == ECHO)
             start = self.switch_index[p]
             if start is not None and start <= n < start + SWITCH_WINDOW:
                 qualify = False
-            impulse = n >= 0 and mode != RESIDUAL and large
             for row, value in zip(rows, (e, v, x, a, soft, dec, qualify, impulse, mode)):
                 row[p] = value
         self.slicer[:, :, n & (RING - 1)] = rows
@@ -390,9 +390,10 @@ class RefModel:
             shift = cfg.mse_shift
             self.mse_acc = [min(a - (a >> shift) + e[p] * e[p], MSE_ACC_MAX)
                             for p, a in enumerate(self.mse_acc)]
-        impulse = self.impulse[n].tolist()
-        if any(impulse):
-            self.impulse_count = [min(c + i, COUNT_MAX) for c, i in zip(self.impulse_count, impulse)]
+            impulse = self.impulse[n].tolist()
+            if any(impulse):
+                self.impulse_count = [min(c + i, COUNT_MAX)
+                                      for c, i in zip(self.impulse_count, impulse)]
 
         # AGC, one decision per block of 256 windows in the state
         if self.state == AGC:

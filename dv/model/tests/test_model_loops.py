@@ -188,9 +188,10 @@ def test_residual_errors_are_never_impulses():
     assert (np.abs(e[20:, :2]) >= 50).all()
     assert not np.any(run.streams["impulse"])
     assert run.model.impulse_count == [0] * 4
-    # in the echo state a large residual is not qualified either
+    # in the echo state the threshold does not apply, so a large residual
+    # still trains the echo canceller
     qualify = np.array(run.streams["qualify"])
-    assert qualify[20:].tolist() == [[0, 0, 1, 1]] * 100
+    assert qualify[20:].tolist() == [[1, 1, 1, 1]] * 100
 
 
 def test_integrator_saturates():
