@@ -181,12 +181,14 @@ effect.
      - STATUS
      - RO
      - 0
-     - [3:0] STATE, [4] EXPORT_READY, [5] DP_READY, [6] DATA_MODE
+     - [3:0] STATE, [4] EXPORT_READY (state is export), [5] DP_READY,
+       [6] DATA_MODE (state is data, quiet or refresh)
    * - 0x000C
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] EXPORT_READY, [1] DATA_MODE, [2] CLIP (any pair clipped)
+     - [0] EXPORT_READY (export entered), [1] DATA_MODE (export to data
+       switch), [2] CLIP (any pair clipped)
    * - 0x0010
      - IRQ_ENABLE
      - RW

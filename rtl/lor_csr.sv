@@ -272,7 +272,7 @@ module lor_csr
       read_data[3:0] = dp_csr_status_i.seq_state;
       read_data[StatusExportReady] = dp_csr_status_i.export_ready;
       read_data[StatusDpReady] = dp_csr_ready_i;
-      read_data[StatusDataMode] = (dp_csr_status_i.seq_state == SeqData);
+      read_data[StatusDataMode] = (dp_csr_status_i.seq_state inside {SeqData, SeqQuiet, SeqRefresh});
     end
 
     if (irq_status_hit) begin

@@ -140,7 +140,7 @@ class CsrModel:
             return ID_VALUE
         if word == 0x0008:
             return (status.state | status.export_ready << 4 | dp_ready << 5
-                    | int(status.state == SEQ_DATA) << 6)
+                    | int(status.state in (SEQ_DATA, SEQ_DATA + 1, SEQ_DATA + 2)) << 6)
         if word == 0x000C:
             return self.irq_status
         if word == 0x00A0:

@@ -199,7 +199,7 @@ async def read_only_and_status(dut):
         st.gain = [rng.getrandbits(16) for _ in range(NUM_PAIRS)]
         await bench.idle(2)
         seen, _ = await bench.read(0x0008)
-        assert seen == st.state | st.export_ready << 4 | 1 << 5 | int(st.state == 7) << 6
+        assert seen == st.state | st.export_ready << 4 | 1 << 5 | int(st.state in (7, 8, 9)) << 6
         seen, _ = await bench.read(0x00A0)
         assert seen == sum(st.pga[p] << (8 * p) for p in range(NUM_PAIRS))
         seen, _ = await bench.read(0x00A4)
