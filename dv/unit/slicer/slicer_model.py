@@ -1,0 +1,126 @@
+"""Symbol-level model of the slicers, the DFE tap registers and their update port."""
+
+from collections import deque
+
+IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA, QUIET, REFRESH = range(10)
+RESIDUAL, TRAINING, DATA_MODE = range(3)
+
+NUM_PAIRS = 4
+DFE_TAPS = 24
+DFE_LANES = 8
+GUARD = 8
+DFE_REG_W = 20
+COEF_W = 26
+SOFT_W = 14
+LAT_ERR = 9
+ANNOUNCE_LEAD = 32
+LAT_OUT = 11
+SWITCH_WINDOW = 24
+SKEW_MAX = 12
+
+
+def sat(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift else value
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+class DfeTaps:
+    """DFE registers as the LMS engine sees them through the update port."""
+
+    def __init__(self):
+        self.regs = [[0] * DFE_TAPS for _ in range(NUM_PAIRS)]
+
+    @staticmethod
+    def lane_tap(lane, phase, slot):
+        v = 12 * lane + 3 * phase + slot
+        return v // DFE_TAPS, v % DFE_TAPS
+
+    def present(self, lane, phase, slot):
+        pair, idx = self.lane_tap(lane, phase, slot)
+        return self.regs[pair][idx] & ((1 << COEF_W) - 1)
+
+    def write(self, lane, phase, slot, word):
+        pair, idx = self.lane_tap(lane, (phase - 1) % 4, slot)
+        self.regs[pair][idx] = to_signed(word, DFE_REG_W)
+
+    def stated(self):
+        return [[r >> GUARD for r in regs] for regs in self.regs]
+
+
+class SlicerModel:
+    """Slices one index per window for every pair, from the specification."""
+
+    def __init__(self):
+        self.a_hist = [deque([1] * (DFE_TAPS + 1), maxlen=DFE_TAPS + 1) for _ in range(NUM_PAIRS)]
+        self.x_hist = [deque([0] * DFE_TAPS, maxlen=DFE_TAPS) for _ in range(NUM_PAIRS)]
+        self.switch_index = None
+        self.last_skews = [0] * NUM_PAIRS
+
+    def mode(self, window, state, pair):
+        """Mode and switch-window flag for the index sliced in `window`."""
+        n = window - 8
+        if state in (FFE, NEXT, DFE, EXPORT):
+            return TRAINING, False
+        if state in (DATA, QUIET, REFRESH):
+            n_p = self.switch_index[pair]
+            if n >= n_p:
+                return DATA_MODE, n <= n_p + SWITCH_WINDOW - 1
+            return TRAINING, False
+        return RESIDUAL, False
+
+    def slice(self, window, state, soft, taps, skews, threshold):
+        """Results of index window - 8, given the inputs held in `window` and
+        the stated taps held in the window before."""
+        # The announcement is sampled in window T_a, the window before the
+        # first data window, and the depths of that window count
+        if state == DATA and self.switch_index is None:
+            t_a = window - 1
+            self.switch_index = [t_a + ANNOUNCE_LEAD - LAT_OUT - min(d, SKEW_MAX)
+                                 for d in self.last_skews]
+        if state not in (DATA, QUIET, REFRESH):
+            self.switch_index = None
+        self.last_skews = list(skews)
+        n = window - 8
+        results = []
+        for p in range(NUM_PAIRS):
+            mode, switch = self.mode(window, state, p)
+            s = soft[p]
+            b = taps[p]
+            out = dict(sign=0, erasure=0, valid=int(n >= 0))
+            if mode == TRAINING:
+                dfe = sum(b[k] * self.a_hist[p][k] for k in range(DFE_TAPS))
+                z = s - dfe
+                a = 1 if z >= 0 else -1
+                out.update(soft=sat(z, SOFT_W), unreduced=512 * a, rebuilt=512 * a,
+                           err=sat(z - 512 * a, SOFT_W), dec=8 * a, sign=int(a < 0))
+                self.a_hist[p].appendleft(a)
+            elif mode == DATA_MODE:
+                sr = ((s + 1024) & 2047) - 1024
+                d = 128 * (sr // 128) + 64
+                v = s - sr + d
+                feedback = sum(b[k] * self.x_hist[p][k] for k in range(DFE_TAPS))
+                out.update(soft=sr, unreduced=v, rebuilt=sat(v - rnd(feedback, 9), SOFT_W),
+                           err=sr - d, dec=d // 64)
+            else:
+                out.update(soft=s, unreduced=0, rebuilt=0, err=s, dec=0)
+                for k in range(DFE_TAPS + 1):
+                    self.a_hist[p][k] = 1
+            self.x_hist[p].appendleft(out["rebuilt"])
+            # Residual-mode errors are never impulses
+            impulse = (n >= 0 and mode != RESIDUAL and threshold != 0
+                       and abs(out["err"]) >= threshold)
+            out["impulse"] = int(impulse)
+            out["qualify"] = int(n >= 0 and (mode != RESIDUAL or state == ECHO)
+                                 and not impulse and not switch)
+            out["mode"] = mode
+            out["dec_hist"] = [int(self.a_hist[p][k] < 0) for k in range(1, DFE_TAPS + 1)]
+            results.append(out)
+        return results

@@ -1,0 +1,392 @@
+"""lor_slicer unit tests against the symbol-level model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from slicer_model import (AGC, ANNOUNCE_LEAD, COEF_W, DATA, DATA_MODE, DFE, DFE_LANES, DFE_TAPS,
+                          ECHO, EXPORT, FFE, IDLE, LAT_OUT, NEXT, NUM_PAIRS, QUIET, REFRESH,
+                          SKEW_MAX, SOFT_W, TRAINING, DfeTaps, SlicerModel, rnd, sat,
+                          to_signed)
+
+FIELDS = [("soft", "out_soft_o", SOFT_W), ("unreduced", "out_unreduced_o", SOFT_W),
+          ("rebuilt", "out_rebuilt_o", SOFT_W), ("err", "out_err_o", SOFT_W),
+          ("dec", "out_dec_o", 5), ("sign", "out_sign_o", 1), ("impulse", "out_impulse_o", 1),
+          ("erasure", "out_erasure_o", 1), ("qualify", "out_qualify_o", 1),
+          ("valid", "out_valid_o", 1)]
+SIGNED_FIELDS = {"soft", "unreduced", "rebuilt", "err", "dec"}
+
+
+class Scenario:
+    """Inputs of every window, indexed by window number."""
+
+    def __init__(self, states, skews=(0, 0, 0, 0), threshold=0):
+        self.windows = len(states)
+        self.state = list(states)
+        self.soft = [[0] * NUM_PAIRS for _ in states]
+        self.clip = [[0] * NUM_PAIRS for _ in states]
+        self.hold = [0] * self.windows
+        self.threshold = [threshold] * self.windows
+        self.skews = [list(skews) for _ in states]
+        self.writes = {}
+
+    def preload(self, rng, first_window, tap_range):
+        """Write every DFE tap once through the update port, in four windows."""
+        for w in range(first_window, first_window + 4):
+            for slot in range(3):
+                self.writes[(w, slot)] = {
+                    lane: rng.randrange(-tap_range[lane // 2], tap_range[lane // 2]) << 8
+                    | rng.randrange(256) for lane in range(DFE_LANES)}
+
+    def first_data_window(self):
+        return self.state.index(DATA)
+
+    def switch_index(self, pair):
+        t_a = self.first_data_window() - 1
+        return t_a + ANNOUNCE_LEAD - LAT_OUT - min(self.skews[t_a][pair], SKEW_MAX)
+
+
+def field(value, pair, width, signed):
+    raw = (value >> (pair * width)) & ((1 << width) - 1)
+    return to_signed(raw, width) if signed else raw
+
+
+def pack(values, width):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (v & ((1 << width) - 1)) << (i * width)
+    return word
+
+
+class Bench:
+    def __init__(self, dut, scenario):
+        self.dut = dut
+        self.sc = scenario
+        self.model = SlicerModel()
+        self.taps = DfeTaps()
+        self.checks = 0
+        self.errors = []
+        self.seen = []
+        self.mode_count = {}
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    def compare(self, label, expected, seen):
+        self.checks += 1
+        if expected != seen:
+            self.error(f"{label}: expected {expected}, seen {seen}")
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, "ns").start())
+        dut.rst_ni.value = 0
+        for name in ("tb_slot_i", "tb_phase_i", "tb_win_edge_i", "tb_run_i", "cfg_skew_i",
+                     "cfg_impulse_threshold_i", "seq_state_i", "seq_hold_i", "soft_i",
+                     "clip_block_i", "coef_i", "wen_i"):
+            getattr(dut, name).value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+
+    def drive(self, window, slot):
+        dut, sc = self.dut, self.sc
+        w = max(window, 0)
+        live = window >= 0
+        dut.tb_slot_i.value = slot
+        dut.tb_phase_i.value = window % 4
+        dut.tb_win_edge_i.value = int(slot == 2)
+        dut.tb_run_i.value = int(live)
+        dut.cfg_skew_i.value = pack(sc.skews[w] if live else [0] * NUM_PAIRS, 4)
+        dut.cfg_impulse_threshold_i.value = sc.threshold[w] if live else 0
+        dut.seq_state_i.value = sc.state[w] if live else IDLE
+        dut.seq_hold_i.value = sc.hold[w] if live else 0
+        dut.soft_i.value = pack(sc.soft[w] if live else [0] * NUM_PAIRS, SOFT_W)
+        dut.clip_block_i.value = pack(sc.clip[w] if live else [0] * NUM_PAIRS, 1)
+        writes = sc.writes.get((window, slot), {})
+        dut.coef_i.value = pack([writes.get(lane, 0) for lane in range(DFE_LANES)], COEF_W)
+        dut.wen_i.value = pack([int(lane in writes) for lane in range(DFE_LANES)], 1)
+        return writes
+
+    def check_outputs(self, window, expected):
+        dut, sc = self.dut, self.sc
+        values = {port: int(getattr(dut, port).value) for _, port, _ in FIELDS}
+        hist = int(dut.dec_hist_o.value)
+        qualify = int(dut.qualify_o.value)
+        for p in range(NUM_PAIRS):
+            exp = expected[p]
+            for key, port, width in FIELDS:
+                seen = field(values[port], p, width, key in SIGNED_FIELDS)
+                self.compare(f"window {window} pair {p} {key}", exp[key], seen)
+            seen_hist = [(hist >> (p * DFE_TAPS + k)) & 1 for k in range(DFE_TAPS)]
+            self.compare(f"window {window} pair {p} dec_hist", exp["dec_hist"], seen_hist)
+            exp_q = exp["qualify"] & (1 - sc.clip[window][p]) & (1 - sc.hold[window])
+            self.compare(f"window {window} pair {p} slc_all_qualify", exp_q, (qualify >> p) & 1)
+            key = (exp["mode"], exp["qualify"], exp["impulse"])
+            self.mode_count[key] = self.mode_count.get(key, 0) + 1
+            self.seen.append((window - 9, p, {k: field(values[port], p, width, k in SIGNED_FIELDS)
+                                              for k, port, width in FIELDS}))
+
+    def check_readback(self, window, slot):
+        coef = int(self.dut.coef_o.value)
+        for lane in range(DFE_LANES):
+            seen = (coef >> (lane * COEF_W)) & ((1 << COEF_W) - 1)
+            exp = self.taps.present(lane, window % 4, slot)
+            self.compare(f"window {window} slot {slot} lane {lane} readback", exp, seen)
+
+    async def run(self):
+        sc = self.sc
+        await self.reset()
+        snapshots = {}
+        expected = {}
+        self.drive(-1, 0)
+        self.dut.rst_ni.value = 1
+        for cycle in range(3 * (sc.windows + 1)):
+            window, slot = cycle // 3 - 1, cycle % 3
+            if cycle:
+                await RisingEdge(self.dut.clk_i)
+                writes = self.drive(window, slot)
+            else:
+                writes = {}
+            if slot == 0:
+                snapshots[window] = self.taps.stated()
+            await FallingEdge(self.dut.clk_i)
+            if window >= 0:
+                self.check_readback(window, slot)
+            if slot == 0 and window >= 0:
+                self.check_outputs(window, expected.pop(window - 1))
+            if slot == 2:
+                w = max(window, 0)
+                live = window >= 0
+                expected[window] = self.model.slice(
+                    window, sc.state[w] if live else IDLE,
+                    sc.soft[w] if live else [0] * NUM_PAIRS,
+                    snapshots.get(window - 1, [[0] * DFE_TAPS] * NUM_PAIRS),
+                    sc.skews[w] if live else [0] * NUM_PAIRS, sc.threshold[w] if live else 0)
+            for lane, word in writes.items():
+                self.taps.write(lane, window % 4, slot, word)
+
+    def finish(self, minimum=None):
+        self.dut._log.info(f"{self.checks} comparisons, {len(self.errors)} mismatches, "
+                           f"modes seen {sorted(self.mode_count.items())}")
+        assert self.checks > 0, "nothing was compared"
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+        for key, count in (minimum or {}).items():
+            got = sum(v for k, v in self.mode_count.items() if all(
+                a is None or a == b for a, b in zip(key, k)))
+            assert got >= count, f"only {got} results of kind {key}, wanted {count}"
+
+
+def states_from(plan):
+    states = []
+    for state, count in plan:
+        states += [state] * count
+    return states
+
+
+@cocotb.test()
+async def modulo_corners(dut):
+    """PAM-16 slicing at the outermost levels and at every wrap point."""
+    rng = random.Random(11)
+    corners = [-1024, -1023, -1000, -961, -960, -959, -897, -896, -895, -129, -128, -127,
+               -65, -64, -63, -1, 0, 1, 63, 64, 65, 127, 128, 895, 896, 959, 960, 961, 1000,
+               1023]
+    values = []
+    for wrap in range(-4, 4):
+        values += [sat(2048 * wrap + c, SOFT_W) for c in corners]
+    values += [-8192, -8191, -8129, -8128, -8127, 8127, 8128, 8129, 8191, -7168, 7167]
+    values += [rng.randrange(-8192, 8192) for _ in range(100)]
+    start = 70
+    states = states_from([(IDLE, 6), (FFE, 14), (DATA, start - 20 + len(values) + 4)])
+    sc = Scenario(states, skews=(12, 12, 12, 12))
+    sc.preload(rng, 1, [2048, 2048, 64, 1])
+    for i, v in enumerate(values):
+        for p in range(NUM_PAIRS):
+            sc.soft[start + i][p] = values[(i + 7 * p) % len(values)]
+    bench = Bench(dut, sc)
+    await bench.run()
+    # The corners start after the switch window of every pair
+    assert all(sc.switch_index(p) + 8 + 24 <= start for p in range(NUM_PAIRS))
+    bench.finish({(DATA_MODE, 1, None): 4 * len(values)})
+
+
+@cocotb.test()
+async def dfe_training(dut):
+    """Training decisions and errors with random taps loaded and updated through the port."""
+    rng = random.Random(23)
+    states = states_from([(IDLE, 8), (ECHO, 10), (FFE, 150), (NEXT, 100), (DFE, 150)])
+    sc = Scenario(states)
+    sc.preload(rng, 0, [2048, 256, 64, 16])
+    for w in range(len(states)):
+        for p in range(NUM_PAIRS):
+            kind = rng.random()
+            if kind < 0.7:
+                sc.soft[w][p] = rng.choice((-512, 512)) + rng.randrange(-400, 400)
+            elif kind < 0.9:
+                sc.soft[w][p] = rng.randrange(-8192, 8192)
+            else:
+                sc.soft[w][p] = rng.choice((-8192, 8191, 0, -1))
+    # Random updates while training, to check which tap values each index uses
+    for w in range(30, len(states) - 10):
+        for slot in range(3):
+            lanes = {lane: rng.randrange(1 << COEF_W) for lane in range(DFE_LANES)
+                     if rng.random() < 0.3}
+            if lanes:
+                sc.writes[(w, slot)] = lanes
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 1, 0): 4 * 380})
+
+
+async def switch_case(dut, plan, skews, seed):
+    rng = random.Random(seed)
+    states = states_from(plan)
+    sc = Scenario(states, skews=skews)
+    sc.preload(rng, 0, [64, 64, 64, 64])
+    for w in range(len(states)):
+        sc.hold[w] = int(states[w] in (QUIET, REFRESH))
+        for p in range(NUM_PAIRS):
+            sc.soft[w][p] = rng.randrange(-1500, 1500)
+    bench = Bench(dut, sc)
+    await bench.run()
+    return sc, bench
+
+
+@cocotb.test()
+async def data_switch_per_pair(dut):
+    """Each pair switches to data at its own index and skips the switch window."""
+    plan = [(IDLE, 4), (AGC, 4), (ECHO, 6), (FFE, 6), (NEXT, 4), (DFE, 4), (EXPORT, 10),
+            (DATA, 90), (QUIET, 8), (REFRESH, 8), (DATA, 30)]
+    skews = (0, 5, 12, 15)
+    sc, bench = await switch_case(dut, plan, skews, 31)
+    bench.finish({(DATA_MODE, 0, 0): 4 * 24, (DATA_MODE, 1, None): 100})
+    # The first data index of every pair against the announcement rule
+    for p in range(NUM_PAIRS):
+        n_p = sc.switch_index(p)
+        modes = {n: out for n, q, out in bench.seen if q == p}
+        assert modes[n_p - 1]["dec"] in (8, -8), f"pair {p} left training early"
+        assert modes[n_p]["dec"] % 2 == 1, f"pair {p} did not switch at index {n_p}"
+        assert all(modes[n]["qualify"] == 0 for n in range(n_p, n_p + 24)), \
+            f"pair {p} qualified inside its switch window"
+        assert modes[n_p + 24]["qualify"] == 1, f"pair {p} still blocked after its switch window"
+
+
+@cocotb.test()
+async def data_switch_through_quiet(dut):
+    """Quiet before the switch and SKEW writes after the announcement move no switch."""
+    plan = [(IDLE, 4), (ECHO, 4), (FFE, 8), (EXPORT, 6), (DATA, 6), (QUIET, 5), (REFRESH, 6),
+            (DATA, 70)]
+    states = states_from(plan)
+    first_data = states.index(DATA)
+    skews = [(13, 1, 6, 2) if w < first_data - 2 else (3, 0, 12, 7) if w < first_data else
+             (0, 12, 1, 15) for w in range(len(states))]
+
+    rng = random.Random(37)
+    sc = Scenario(states)
+    sc.skews = [list(d) for d in skews]
+    sc.preload(rng, 0, [64, 64, 64, 64])
+    for w in range(len(states)):
+        sc.hold[w] = int(states[w] in (QUIET, REFRESH))
+        for p in range(NUM_PAIRS):
+            sc.soft[w][p] = rng.randrange(-1500, 1500)
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(DATA_MODE, 0, 0): 4 * 24})
+    for p in range(NUM_PAIRS):
+        n_p = sc.switch_index(p)
+        seen = {n: out for n, q, out in bench.seen if q == p}
+        assert seen[n_p - 1]["dec"] in (8, -8) and seen[n_p]["dec"] not in (8, -8, 0), \
+            f"pair {p} did not switch at index {n_p}"
+
+
+@cocotb.test()
+async def impulse_and_qualify(dut):
+    """Impulse threshold, residual qualify in echo only, clip block and hold.
+
+    Large residual-mode errors in echo stay qualified, because they are never
+    impulses."""
+    rng = random.Random(41)
+    plan = [(IDLE, 12), (AGC, 20), (ECHO, 60), (FFE, 60), (EXPORT, 20), (DATA, 120)]
+    states = states_from(plan)
+    sc = Scenario(states, skews=(2, 9, 0, 12), threshold=300)
+    sc.preload(rng, 0, [128, 128, 128, 128])
+    for w in range(len(states)):
+        if w > 170:
+            sc.threshold[w] = 40
+        if 120 <= w < 130:
+            sc.threshold[w] = 0
+        if 130 <= w < 138:
+            sc.threshold[w] = 8192
+        sc.hold[w] = int(rng.random() < 0.1)
+        for p in range(NUM_PAIRS):
+            sc.clip[w][p] = int(rng.random() < 0.15)
+            if 130 <= w < 138:
+                sc.soft[w][p] = rng.choice((-8192, 8191, -7700, 7700))
+            elif states[w] == ECHO:
+                sc.soft[w][p] = rng.randrange(-450, 450)
+            else:
+                sc.soft[w][p] = rng.choice((-512, 512)) + rng.randrange(-600, 600)
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 0, 1): 20, (DATA_MODE, 0, 1): 20, (TRAINING, 1, 0): 20,
+                  (DATA_MODE, 1, 0): 20, (0, 1, 0): 4 * 30, (0, 0, 0): 4 * 30})
+
+
+def precoder_channel(sc, rng, taps, first_index):
+    """Partner transmit symbols and the soft values they produce.
+
+    The partner sends +1 before training, random PAM-2 in training and
+    Tomlinson-Harashima precoded PAM-16 from each pair's switch index on. The
+    channel is 1 + sum b_k z^-k at the slicer input, with a little noise."""
+    sent = {}
+    for p in range(NUM_PAIRS):
+        n_p = sc.switch_index(p)
+        history = [512] * DFE_TAPS
+        sent[p] = {}
+        b = taps[p]
+        for n in range(-9, sc.windows - 8):
+            tail = rnd(sum(b[k] * history[k] for k in range(DFE_TAPS)), 9)
+            if n >= n_p:
+                level = 64 * (2 * rng.randrange(16) - 15)
+                x = ((level - tail + 1024) & 2047) - 1024
+            elif n >= first_index:
+                x = rng.choice((-512, 512))
+            else:
+                x = 512
+            sent[p][n] = x
+            history = [x] + history[:-1]
+            if n + 8 >= 0:
+                sc.soft[n + 8][p] = sat(x + tail + rng.randrange(-60, 61), SOFT_W)
+    return sent
+
+
+@cocotb.test()
+async def rebuild_against_precoder(dut):
+    """Rebuilt symbols equal what a Tomlinson-Harashima precoder sent."""
+    rng = random.Random(53)
+    plan = [(IDLE, 6), (ECHO, 10), (FFE, 30), (NEXT, 10), (DFE, 10), (EXPORT, 10), (DATA, 330)]
+    states = states_from(plan)
+    sc = Scenario(states, skews=(3, 0, 9, 12))
+    sc.preload(rng, 0, [64, 64, 64, 64])
+    # Taps as the model will state them, to drive the channel
+    taps = DfeTaps()
+    for (window, slot), lanes in sorted(sc.writes.items()):
+        for lane, word in lanes.items():
+            taps.write(lane, window % 4, slot, word)
+    stated = taps.stated()
+    sent = precoder_channel(sc, rng, stated, states.index(FFE) - 8)
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(DATA_MODE, 1, 0): 4 * 250})
+    checked = 0
+    for n, p, out in bench.seen:
+        if n >= sc.switch_index(p):
+            assert out["rebuilt"] == sent[p][n], \
+                f"pair {p} index {n}: rebuilt {out['rebuilt']}, precoder sent {sent[p][n]}"
+            checked += 1
+        elif n >= states.index(FFE) - 8 + DFE_TAPS:
+            assert out["rebuilt"] == sent[p][n], f"pair {p} index {n}: training decision wrong"
+    assert checked >= 4 * 250, f"only {checked} rebuilt symbols checked"

@@ -1,0 +1,11 @@
+// FFE checker binding
+bind lor_ffe_pair lor_ffe_chk u_ffe_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .tb_i(tb_i),
+    .cfg_ffe_ref_pair_i(cfg_ffe_ref_pair_i),
+    .ffe_lms_xline_s6_o(ffe_lms_xline_s6_o),
+    .coef(coef),
+    .y_q(y_q),
+    .ffe_all_soft_s8_o(ffe_all_soft_s8_o)
+);

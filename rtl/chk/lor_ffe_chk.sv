@@ -1,0 +1,115 @@
+// FFE invariants, bound into every pair equalizer
+// The reset both disables the assertions and clears the flops asynchronously
+// verilator lint_off SYNCASYNCNET
+module lor_ffe_chk
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input timebase_t tb_i,
+    input logic cfg_ffe_ref_pair_i,
+    input logic [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
+    input logic [FfeTaps-1:0][FfeRegW-1:0] coef,
+    input logic [FfeSumW-1:0] y_q,
+    input logic [SoftW-1:0] ffe_all_soft_s8_o
+);
+
+  localparam int unsigned Class1Base = FfeClass0Taps;
+  localparam int unsigned Class2Base = FfeClass0Taps + FfeClass1Taps;
+
+  function automatic longint signed soft_of(longint signed y);
+    longint signed value;
+    value = (y + (1 << (SoftShift - 1))) >>> SoftShift;
+    if (value > smax(SoftW)) return smax(SoftW);
+    if (value < smin(SoftW)) return smin(SoftW);
+    return value;
+  endfunction
+
+  // Checks start once a reset has been seen, so the unknown contents before
+  // the first reset do not count
+  logic reset_seen_q;
+  logic checks_off;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_seen_q <= 1'b1;
+  end
+
+  assign checks_off = !rst_ni || !reset_seen_q;
+
+  // Fixed and pinned taps
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   signed'(coef[FfeMainTap]) == (FfeRegW'(FfeMainValue) <<< GuardW));
+
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   cfg_ffe_ref_pair_i |-> coef[FfePreTap] == '0);
+
+  // Delay line moves one age per window
+  for (genvar a = 1; a < FfeLineDepth; a++) begin : g_age
+    assert property (@(posedge clk_i) disable iff (checks_off)
+                     tb_i.win_edge |=> ffe_lms_xline_s6_o[a] == $past(
+        ffe_lms_xline_s6_o[a-1]
+    ));
+  end
+
+  // Exact convolution with the coefficients each lane sees in its own slot,
+  // summed without any width limit
+  longint signed class_sum;
+  longint signed window_sum_q;
+  longint signed exact_y_q;
+
+  always_comb begin
+    int unsigned first;
+    int unsigned last;
+    unique case (tb_i.slot)
+      2'd0: begin
+        first = 0;
+        last  = Class1Base;
+      end
+      2'd1: begin
+        first = Class1Base;
+        last  = Class2Base;
+      end
+      default: begin
+        first = Class2Base;
+        last  = FfeTaps;
+      end
+    endcase
+    class_sum = 0;
+    for (int unsigned k = first; k < last; k++) begin
+      class_sum += longint'(signed'(coef[k][FfeRegW-1:GuardW])) *
+          longint'(signed'(ffe_lms_xline_s6_o[k]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_sum_q <= 0;
+      exact_y_q <= 0;
+    end else begin
+      unique case (tb_i.slot)
+        2'd0: window_sum_q <= class_sum;
+        2'd1: window_sum_q <= window_sum_q + class_sum;
+        default: exact_y_q <= window_sum_q + class_sum;
+      endcase
+    end
+  end
+
+  // y of the previous window is resolved in slot 1 and checked in slot 2
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   tb_i.slot == SlotW'(2) |-> longint'(signed'(y_q)) == exact_y_q);
+
+  assert property (@(posedge clk_i) disable iff (checks_off) (exact_y_q <= smax(
+      FfeSumW
+  )) && (exact_y_q >= smin(
+      FfeSumW
+  )));
+
+  assert property (@(posedge clk_i) disable iff (checks_off)
+                   tb_i.win_edge |=> longint'(signed'(ffe_all_soft_s8_o)) ==
+                   soft_of(
+      longint'(signed'($past(y_q)))
+  ));
+
+endmodule

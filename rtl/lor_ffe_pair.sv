@@ -1,0 +1,267 @@
+// FFE of one pair on six three-slot Booth lanes
+//
+// The 16 taps fall into three slot classes (taps 0-4, 5-9 and 10-15), and in
+// slot s every lane multiplies one tap of class s by its delay-line sample. We
+// keep the partial products in carry-save form through the three slots and
+// resolve y(n) in slot 1 of the next window, so the rounded soft value is
+// loaded at the window edge two windows after the input.
+module lor_ffe_pair
+  import lor_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    // The lanes work in every cycle, so the run flag is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  timebase_t                                tb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     cfg_ffe_ref_pair_i,
+    input  logic      [      FfeInW-1:0]             rxf_ffe_x_s6_i,
+    output logic      [       SoftW-1:0]             ffe_all_soft_s8_o,
+    output logic      [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
+    output logic      [ FfeLmsLanes-1:0][ CoefW-1:0] ffe_lms_coef_o,
+    input  logic      [ FfeLmsLanes-1:0][ CoefW-1:0] lms_ffe_coef_i,
+    input  logic      [ FfeLmsLanes-1:0]             lms_ffe_wen_i
+);
+
+  localparam int unsigned TapW = $clog2(FfeTaps);
+  localparam int unsigned CoefOpW = FfeSumW - FfeInW;
+  localparam int unsigned AccRows = 2 * FfeLanes + 2;
+  localparam int unsigned Class1Base = FfeClass0Taps;
+  localparam int unsigned Class2Base = FfeClass0Taps + FfeClass1Taps;
+  localparam int unsigned EchoClass0 = ec_class_size(0);
+  localparam int unsigned EchoClass1 = ec_class_size(1);
+  localparam int unsigned EchoClass2 = ec_class_size(2);
+  localparam logic [FfeRegW-1:0] MainTapReg = FfeRegW'(FfeMainValue) << GuardW;
+  localparam int unsigned RoundedW = FfeSumW - SoftShift;
+
+  typedef struct packed {
+    logic hit;
+    logic [TapW-1:0] tap;
+  } lane_tap_t;
+
+  // Tap handled by update lane `lane` in a given phase and slot
+  function automatic lane_tap_t lane_tap(int unsigned lane, logic [PhaseW-1:0] phase,
+                                         logic [SlotW-1:0] slot);
+    lane_tap_t   result;
+    int unsigned position;
+    int unsigned echo_size;
+    int unsigned base;
+    position = SymsPerRound * (FfeLmsBase + lane) + int'(phase);
+    unique case (slot)
+      2'd0: begin
+        echo_size = EchoClass0;
+        base = 0;
+      end
+      2'd1: begin
+        echo_size = EchoClass1;
+        base = Class1Base;
+      end
+      default: begin
+        echo_size = EchoClass2;
+        base = Class2Base;
+      end
+    endcase
+    result.hit = position >= echo_size;
+    result.tap = TapW'(base + position - echo_size);
+    return result;
+  endfunction
+
+  // Delay line
+  logic [FfeLineDepth-1:1][FfeInW-1:0] line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+    end else if (tb_i.win_edge) begin
+      line_q <= {line_q[FfeLineDepth-2:1], rxf_ffe_x_s6_i};
+    end
+  end
+
+  assign ffe_lms_xline_s6_o = {line_q, rxf_ffe_x_s6_i};
+
+  // Update port decode
+  lane_tap_t [FfeLmsLanes-1:0] read_tap;
+  lane_tap_t [FfeLmsLanes-1:0] write_tap;
+  // Writes to the main tap are decoded but dropped, because it has no register
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FfeTaps-1:0] coef_wen;
+  logic [FfeTaps-1:0][FfeRegW-1:0] coef_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FfeTaps-1:0][FfeRegW-1:0] coef;
+
+  // The write goes to the tap read one window earlier
+  logic [PhaseW-1:0] write_phase;
+
+  assign write_phase = tb_i.phase - PhaseW'(1);
+
+  always_comb begin
+    coef_wen   = '0;
+    coef_wdata = '0;
+    for (int unsigned i = 0; i < FfeLmsLanes; i++) begin
+      read_tap[i] = lane_tap(i, tb_i.phase, tb_i.slot);
+      write_tap[i] = lane_tap(i, write_phase, tb_i.slot);
+      ffe_lms_coef_o[i] = '0;
+      if (read_tap[i].hit) begin
+        ffe_lms_coef_o[i] = {
+          {(CoefW - FfeRegW) {coef[read_tap[i].tap][FfeRegW-1]}}, coef[read_tap[i].tap]
+        };
+      end
+      if (write_tap[i].hit && lms_ffe_wen_i[i]) begin
+        coef_wen[write_tap[i].tap]   = 1'b1;
+        coef_wdata[write_tap[i].tap] = lms_ffe_coef_i[i][FfeRegW-1:0];
+      end
+    end
+  end
+
+  // Coefficient registers
+  for (genvar k = 0; k < FfeTaps; k++) begin : g_tap
+    if (k == FfeMainTap) begin : g_main
+      assign coef[k] = MainTapReg;
+    end else begin : g_adapt
+      logic [FfeRegW-1:0] coef_q;
+      logic pinned;
+
+      // The reference pair's precursor is cleared while pinned and also masked
+      // on the read side, because the clear takes a cycle after REF_PAIR moves.
+      assign pinned = (k == FfePreTap) && cfg_ffe_ref_pair_i;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          coef_q <= '0;
+        end else if (pinned || coef_wen[k]) begin
+          coef_q <= pinned ? '0 : coef_wdata[k];
+        end
+      end
+
+      assign coef[k] = pinned ? '0 : coef_q;
+    end
+  end
+
+  // Lane operands for this slot
+  logic [FfeLanes-1:0][  FfeW-1:0] lane_coef;
+  logic [FfeLanes-1:0][FfeInW-1:0] lane_x;
+
+  always_comb begin
+    int unsigned base;
+    int unsigned size;
+    unique case (tb_i.slot)
+      2'd0: begin
+        base = 0;
+        size = FfeClass0Taps;
+      end
+      2'd1: begin
+        base = Class1Base;
+        size = FfeClass1Taps;
+      end
+      default: begin
+        base = Class2Base;
+        size = FfeClass2Taps;
+      end
+    endcase
+    for (int unsigned l = 0; l < FfeLanes; l++) begin
+      lane_coef[l] = '0;
+      lane_x[l] = ffe_lms_xline_s6_o[base+l];
+      if (l < size) begin
+        lane_coef[l] = coef[base+l][FfeRegW-1:GuardW];
+      end
+    end
+  end
+
+  // Lane multipliers
+  logic [FfeLanes-1:0][FfeSumW-1:0] prod_sum;
+  logic [FfeLanes-1:0][FfeSumW-1:0] prod_carry;
+  logic [FfeLanes-1:0][FfeSumW-1:0] prod_sum_q;
+  logic [FfeLanes-1:0][FfeSumW-1:0] prod_carry_q;
+
+  for (genvar l = 0; l < FfeLanes; l++) begin : g_lane
+    lor_booth_mul #(
+        .AW(CoefOpW),
+        .BW(FfeInW)
+    ) u_mul (
+        .a_i(CoefOpW'(signed'(lane_coef[l]))),
+        .b_i(lane_x[l]),
+        .sum_o(prod_sum[l]),
+        .carry_o(prod_carry[l])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_sum_q   <= '0;
+      prod_carry_q <= '0;
+    end else begin
+      prod_sum_q   <= prod_sum;
+      prod_carry_q <= prod_carry;
+    end
+  end
+
+  // Carry-save accumulation over the three slots
+  logic first_class;
+  logic [AccRows-1:0][FfeSumW-1:0] acc_rows;
+  logic [FfeSumW-1:0] acc_sum;
+  logic [FfeSumW-1:0] acc_carry;
+  logic [FfeSumW-1:0] acc_sum_q;
+  logic [FfeSumW-1:0] acc_carry_q;
+
+  assign first_class = tb_i.slot == SlotW'(1);
+
+  always_comb begin
+    for (int unsigned l = 0; l < FfeLanes; l++) begin
+      acc_rows[2*l]   = prod_sum_q[l];
+      acc_rows[2*l+1] = prod_carry_q[l];
+    end
+    acc_rows[AccRows-2] = first_class ? '0 : acc_sum_q;
+    acc_rows[AccRows-1] = first_class ? '0 : acc_carry_q;
+  end
+
+  lor_ffe_csa #(
+      .Rows (AccRows),
+      .Width(FfeSumW)
+  ) u_acc (
+      .rows_i (acc_rows),
+      .sum_o  (acc_sum),
+      .carry_o(acc_carry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_sum_q   <= '0;
+      acc_carry_q <= '0;
+    end else begin
+      acc_sum_q   <= acc_sum;
+      acc_carry_q <= acc_carry;
+    end
+  end
+
+  // Resolve, round and saturate
+  logic signed [FfeSumW-1:0] y_q;
+  logic signed [RoundedW-1:0] rounded;
+  logic [SoftW-1:0] soft_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_q <= '0;
+    end else if (first_class) begin
+      y_q <= acc_sum_q + acc_carry_q;
+    end
+  end
+
+  assign rounded = RoundedW'((y_q + (FfeSumW'(1) << (SoftShift - 1))) >>> SoftShift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_q <= '0;
+    end else if (tb_i.win_edge) begin
+      if (rounded > RoundedW'(smax(SoftW))) begin
+        soft_q <= SoftW'(smax(SoftW));
+      end else if (rounded < RoundedW'(smin(SoftW))) begin
+        soft_q <= SoftW'(smin(SoftW));
+      end else begin
+        soft_q <= SoftW'(rounded);
+      end
+    end
+  end
+
+  assign ffe_all_soft_s8_o = soft_q;
+
+endmodule

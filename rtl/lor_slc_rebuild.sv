@@ -1,0 +1,153 @@
+// Channel-input symbol rebuild sum for one pair
+//
+// Eight Booth lanes form the 24 products b_k x(n-k) over the three slots of a
+// window. Slot 0 of the window that slices index n spends lane 0 on
+// b_1 x(n-1), and the other 23 products of the window build the tap 2 to 24
+// sum of index n + 1 a symbol ahead, so closing the loop costs only one
+// compressor and one carry-propagate add in slot 1.
+module lor_slc_rebuild
+  import lor_pkg::*;
+#(
+    parameter int unsigned SumW = 30
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic [            SlotW-1:0]            tb_slot_i,
+    input  logic [          DfeTaps-1:0][ DfeW-1:0] dfe_slc_tap_i,
+    input  logic [          DfeTaps-2:0][SoftW-1:0] slc_rebuild_x_hist_i,
+    output logic [SumW-RebuildShift-1:0]            slc_rebuild_sum_o
+);
+
+  localparam int unsigned Lanes = DfeTaps / SlotsPerSym;
+  localparam int unsigned SampleOpW = SumW - DfeW;
+  localparam int unsigned AccRows = 2 * Lanes + 2;
+  localparam int unsigned CloseRows = 5;
+
+  // Lane operands, tap k = Lanes * slot + lane + 1
+  logic [Lanes-1:0][ DfeW-1:0] lane_tap;
+  logic [Lanes-1:0][SoftW-1:0] lane_x;
+
+  always_comb begin
+    int unsigned base;
+    unique case (tb_slot_i)
+      2'd0: base = 0;
+      2'd1: base = Lanes;
+      default: base = 2 * Lanes;
+    endcase
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lane_tap[l] = dfe_slc_tap_i[base+l];
+      // Tap 1 takes x(n-1) for the index being sliced, every other tap takes
+      // the sample one symbol later for the next index
+      lane_x[l]   = (base + l == 0) ? slc_rebuild_x_hist_i[0] : slc_rebuild_x_hist_i[base+l-1];
+    end
+  end
+
+  // Lane multipliers
+  logic [Lanes-1:0][SumW-1:0] prod_sum;
+  logic [Lanes-1:0][SumW-1:0] prod_carry;
+  logic [Lanes-1:0][SumW-1:0] prod_sum_q;
+  logic [Lanes-1:0][SumW-1:0] prod_carry_q;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    lor_booth_mul #(
+        .AW(SampleOpW),
+        .BW(DfeW)
+    ) u_mul (
+        .a_i(SampleOpW'(signed'(lane_x[l]))),
+        .b_i(lane_tap[l]),
+        .sum_o(prod_sum[l]),
+        .carry_o(prod_carry[l])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_sum_q   <= '0;
+      prod_carry_q <= '0;
+    end else begin
+      prod_sum_q   <= prod_sum;
+      prod_carry_q <= prod_carry;
+    end
+  end
+
+  // Look-ahead sum of taps 2 to 24
+  logic first_slot;
+  logic [AccRows-1:0][SumW-1:0] acc_rows;
+  logic [SumW-1:0] acc_sum;
+  logic [SumW-1:0] acc_carry;
+  logic [SumW-1:0] acc_sum_q;
+  logic [SumW-1:0] acc_carry_q;
+
+  assign first_slot = tb_slot_i == SlotW'(1);
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      acc_rows[2*l]   = prod_sum_q[l];
+      acc_rows[2*l+1] = prod_carry_q[l];
+    end
+    if (first_slot) begin
+      acc_rows[0] = '0;
+      acc_rows[1] = '0;
+      acc_rows[AccRows-2] = '0;
+      acc_rows[AccRows-1] = '0;
+    end else begin
+      acc_rows[AccRows-2] = acc_sum_q;
+      acc_rows[AccRows-1] = acc_carry_q;
+    end
+  end
+
+  lor_ffe_csa #(
+      .Rows (AccRows),
+      .Width(SumW)
+  ) u_acc (
+      .rows_i (acc_rows),
+      .sum_o  (acc_sum),
+      .carry_o(acc_carry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_sum_q   <= '0;
+      acc_carry_q <= '0;
+    end else begin
+      acc_sum_q   <= acc_sum;
+      acc_carry_q <= acc_carry;
+    end
+  end
+
+  // Close with tap 1 and the rounding half, keep rnd(R, 9)
+  logic [CloseRows-1:0][SumW-1:0] close_rows;
+  logic [SumW-1:0] close_sum;
+  logic [SumW-1:0] close_carry;
+  // The rounding drops the low bits of the resolved sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SumW-1:0] close_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SumW-RebuildShift-1:0] sum_q;
+
+  assign close_rows = {
+    SumW'(1) << (RebuildShift - 1), prod_carry_q[0], prod_sum_q[0], acc_carry_q, acc_sum_q
+  };
+
+  lor_ffe_csa #(
+      .Rows (CloseRows),
+      .Width(SumW)
+  ) u_close (
+      .rows_i (close_rows),
+      .sum_o  (close_sum),
+      .carry_o(close_carry)
+  );
+
+  assign close_total = close_sum + close_carry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q <= '0;
+    end else if (first_slot) begin
+      sum_q <= close_total[SumW-1:RebuildShift];
+    end
+  end
+
+  assign slc_rebuild_sum_o = sum_q;
+
+endmodule

@@ -1,0 +1,187 @@
+// Slicers of the four pairs with their DFE taps and mode control
+//
+// The mode of each index follows the sequencer state held in its slicing
+// window. After the PCS announcement every pair leaves training at its own
+// window, counted from the first data window and moved earlier by the pair's
+// deskew depth, so all four switch on the same precoded symbol at the output.
+// The DFE tap registers and their LMS update port also live here.
+module lor_slicer
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // The run flag, most configuration fields and most loop controls are not
+    // used by the slicers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input timebase_t tb_i,
+    input csr_cfg_t cfg_i,
+    input seq_state_e seq_slc_state_i,
+    input loop_ctrl_t seq_slc_loop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NumPairs-1:0][SoftW-1:0] ffe_slc_soft_s8_i,
+    input logic [NumPairs-1:0] rxf_slc_clip_block_i,
+    output slicer_out_t [NumPairs-1:0] slc_all_out_s9_o,
+    output logic [NumPairs-1:0] slc_all_qualify_o,
+    output logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9_o,
+    output logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_o,
+    input logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_i,
+    input logic [DfeLmsLanes-1:0] lms_slc_wen_i
+);
+
+  localparam int unsigned TapIdxW = $clog2(DfeTaps);
+  localparam int unsigned WindowCountW = 4;
+  // First data window to the slicing window of index T_a + 32 - 11 - d
+  localparam int unsigned SwitchDelay = AnnounceLead - LatOut + LatSoft - 1;
+  localparam int unsigned DataCountW = 6;
+  localparam int unsigned DataCountMax = (1 << DataCountW) - 1;
+  localparam int unsigned LanesPerPair = DfeLmsLanes / NumPairs;
+  localparam int unsigned TapsPerLane = DfeTaps / LanesPerPair;
+
+  // Window count for the valid flag
+  logic [WindowCountW-1:0] window_count_q;
+  logic index_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= '0;
+    end else if (tb_i.win_edge && (window_count_q < WindowCountW'(LatErr))) begin
+      window_count_q <= window_count_q + WindowCountW'(1);
+    end
+  end
+
+  // The first window edge starts window 0, so the count is T + 1 in window T
+  // and the result loaded at its end belongs to index T - 8
+  assign index_valid = window_count_q >= WindowCountW'(LatErr);
+
+  // Windows since the state became data
+  logic data_state;
+  logic [DataCountW-1:0] data_count_q;
+
+  assign data_state = (seq_slc_state_i == SeqData) || (seq_slc_state_i == SeqQuiet) ||
+      (seq_slc_state_i == SeqRefresh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_count_q <= '0;
+    end else if (tb_i.win_edge) begin
+      if (!data_state) begin
+        data_count_q <= '0;
+      end else if (data_count_q != DataCountW'(DataCountMax)) begin
+        data_count_q <= data_count_q + DataCountW'(1);
+      end
+    end
+  end
+
+  // Switch point per pair. The depth is taken from the window of the
+  // announcement and kept, so a later SKEW write cannot move a pair back to
+  // training.
+  logic [NumPairs-1:0][DataCountW-1:0] depth_last_q;
+  logic [NumPairs-1:0][DataCountW-1:0] switch_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depth_last_q   <= '0;
+      switch_start_q <= '0;
+    end else if (tb_i.win_edge) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        depth_last_q[p] <= (cfg_i.skew[p] > SkewW'(SkewMax)) ? DataCountW'(SkewMax) :
+            DataCountW'(cfg_i.skew[p]);
+      end
+      if (data_state && (data_count_q == '0)) begin
+        for (int unsigned p = 0; p < NumPairs; p++) begin
+          switch_start_q[p] <= DataCountW'(SwitchDelay) - depth_last_q[p];
+        end
+      end
+    end
+  end
+
+  // Mode per pair. No pair switches before window 16 of the data state, so
+  // the first data window does not need its switch point yet.
+  slicer_mode_e [NumPairs-1:0] pair_mode;
+  logic [NumPairs-1:0] pair_switch;
+
+  always_comb begin
+    logic switched;
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      switched = data_state && (data_count_q != '0) && (data_count_q >= switch_start_q[p]);
+      pair_switch[p] = switched && (data_count_q < switch_start_q[p] + DataCountW'(SwitchWindow));
+      unique case (seq_slc_state_i)
+        SeqFfe, SeqNext, SeqDfe, SeqExport: pair_mode[p] = SlcTraining;
+        SeqData, SeqQuiet, SeqRefresh: pair_mode[p] = switched ? SlcData : SlcTraining;
+        default: pair_mode[p] = SlcResidual;
+      endcase
+    end
+  end
+
+  // DFE tap registers
+  logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_q;
+  logic [NumPairs-1:0][DfeTaps-1:0] tap_wen;
+  logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_wdata;
+  logic [NumPairs-1:0][DfeTaps-1:0][DfeW-1:0] tap_stated;
+
+  // Lane dl serves pair dl / 2 and taps 12 (dl mod 2) + 3 q + s + 1. The
+  // write goes to the tap read one window earlier.
+  logic [PhaseW-1:0] write_phase;
+  logic [TapIdxW-1:0] read_round;
+  logic [TapIdxW-1:0] write_round;
+
+  assign write_phase = tb_i.phase - PhaseW'(1);
+  assign read_round  = TapIdxW'(SlotsPerSym * tb_i.phase + tb_i.slot);
+  assign write_round = TapIdxW'(SlotsPerSym * write_phase + tb_i.slot);
+
+  always_comb begin
+    logic [PairIdxW-1:0] pair;
+    logic [ TapIdxW-1:0] lane_base;
+    tap_wen   = '0;
+    tap_wdata = '0;
+    for (int unsigned dl = 0; dl < DfeLmsLanes; dl++) begin
+      pair = PairIdxW'(dl / LanesPerPair);
+      lane_base = TapIdxW'(TapsPerLane * (dl % LanesPerPair));
+      slc_lms_coef_o[dl] = {
+        {(CoefW - DfeRegW) {tap_q[pair][lane_base+read_round][DfeRegW-1]}},
+        tap_q[pair][lane_base+read_round]
+      };
+      if (lms_slc_wen_i[dl]) begin
+        tap_wen[pair][lane_base+write_round]   = 1'b1;
+        tap_wdata[pair][lane_base+write_round] = lms_slc_coef_i[dl][DfeRegW-1:0];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_tap_pair
+    for (genvar k = 0; k < DfeTaps; k++) begin : g_tap
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          tap_q[p][k] <= '0;
+        end else if (tap_wen[p][k]) begin
+          tap_q[p][k] <= tap_wdata[p][k];
+        end
+      end
+
+      assign tap_stated[p][k] = tap_q[p][k][DfeRegW-1:GuardW];
+    end
+  end
+
+  // Pair slicers
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    lor_slc_pair u_pair (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .tb_slot_i(tb_i.slot),
+        .tb_win_edge_i(tb_i.win_edge),
+        .seq_slc_mode_i(pair_mode[p]),
+        .seq_slc_echo_i(seq_slc_state_i == SeqEcho),
+        .seq_slc_switch_i(pair_switch[p]),
+        .seq_slc_valid_i(index_valid),
+        .cfg_slc_impulse_threshold_i(cfg_i.impulse_threshold),
+        .dfe_slc_tap_i(tap_stated[p]),
+        .ffe_slc_soft_s8_i(ffe_slc_soft_s8_i[p]),
+        .slc_all_out_s9_o(slc_all_out_s9_o[p]),
+        .slc_lms_dec_hist_s9_o(slc_lms_dec_hist_s9_o[p])
+    );
+
+    assign slc_all_qualify_o[p] = slc_all_out_s9_o[p].qualify && !rxf_slc_clip_block_i[p] &&
+        !seq_slc_loop_i.hold;
+  end
+
+endmodule
