@@ -6,20 +6,24 @@ module lor_rst_sync (
     output logic rst_no
 );
 
-  logic [1:0] sync_q;
+  logic meta_q;
+  logic sync_q;
 
-  // The request clears the chain synchronously, so an assertion takes one
+  // The request clears both stages synchronously, so an assertion takes one
   // cycle and a release takes two, the same as for the asynchronous input.
   always_ff @(posedge clk_i or negedge arst_ni) begin
     if (!arst_ni) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else if (srst_i) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_no = sync_q[1];
+  assign rst_no = sync_q;
 
 endmodule
