@@ -1,0 +1,138 @@
+"""LMS update rules and tap placement, from the specification."""
+
+NUM_PAIRS = 4
+NUM_NEXT = NUM_PAIRS * (NUM_PAIRS - 1)
+FFE_TAPS = 16
+DFE_TAPS = 24
+FFE_CLASSES = (5, 5, 6)
+FFE_MAIN_TAP = 2
+FFE_PRE_TAP = 1
+TX_REG_AGE = 11
+FFE_REG_AGE = 3
+FFE_LINE_DEPTH = FFE_TAPS + FFE_REG_AGE
+ROUND = 12
+
+ERR_W = 14
+TX_W = 10
+COEF_W = 26
+GUARD = 8
+REG_WIDTH = {"ec_head": 18 + GUARD, "ec_tail": 12 + GUARD, "next": 14 + GUARD,
+             "ffe": 14 + GUARD, "dfe": 12 + GUARD}
+GROUPS = ("ec_head", "ec_tail", "next", "ffe", "dfe")
+
+# Echo and NEXT sizes of the two builds
+SIZES = {"reduced": (32, 8, 12), "full": (224, 32, 48)}
+
+
+def configure(size):
+    """Set the echo and NEXT sizes and the engine sizes that follow from them."""
+    global EC_TAPS, EC_HEAD_TAPS, NEXT_TAPS, TX_LINE_DEPTH, PAIR_LANES, EC_LANES
+    global EC_PORT_LANES, FFE_BASE, FFE_PORT_LANES, NEXT_LANES, DFE_LANES
+    EC_TAPS, EC_HEAD_TAPS, NEXT_TAPS = SIZES[size]
+    TX_LINE_DEPTH = EC_TAPS + TX_REG_AGE
+    PAIR_LANES = (EC_TAPS + FFE_TAPS) // ROUND
+    EC_LANES = -(-EC_TAPS // 3)
+    EC_PORT_LANES = -(-EC_LANES // 4)
+    FFE_BASE = (EC_TAPS // 3) // 4
+    FFE_PORT_LANES = PAIR_LANES - FFE_BASE
+    NEXT_LANES = NEXT_TAPS // ROUND
+    DFE_LANES = NUM_PAIRS * DFE_TAPS // ROUND
+
+
+configure("reduced")
+
+
+def rnd(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+def tz(value, shift):
+    return value >> shift if value >= 0 else -((-value) >> shift)
+
+
+def sat(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def leak(coef, shift):
+    return 0 if shift == 0 else tz(coef, shift)
+
+
+def update(group, coef, err, regressor, mu, lam):
+    """New register of one tap. regressor is t, xf or the decision +1/-1."""
+    step = rnd(err * regressor, mu)
+    if group == "ffe":
+        step = -step
+    return sat(coef + step - leak(coef, lam), REG_WIDTH[group])
+
+
+def echo_class_size(slot):
+    return (EC_TAPS + 2 - slot) // 3
+
+
+def ffe_class(tap):
+    if tap < FFE_CLASSES[0]:
+        return 0
+    if tap < FFE_CLASSES[0] + FFE_CLASSES[1]:
+        return 1
+    return 2
+
+
+def aggressor(canceller):
+    victim, rank = divmod(canceller, NUM_PAIRS - 1)
+    others = [p for p in range(NUM_PAIRS) if p != victim]
+    return others[rank]
+
+
+class Tap:
+    """One adapted tap: where it is read and written, and what feeds it."""
+
+    def __init__(self, kind, owner, index, port, port_lane, round_pos, err_pair,
+                 source_pair, age):
+        self.kind = kind
+        self.owner = owner
+        self.index = index
+        self.port = port
+        self.port_lane = port_lane
+        self.round_pos = round_pos
+        self.err_pair = err_pair
+        self.source_pair = source_pair
+        self.age = age
+
+    @property
+    def group(self):
+        if self.kind == "echo":
+            return "ec_head" if self.index < EC_HEAD_TAPS else "ec_tail"
+        return self.kind
+
+    def fixed(self, ref_pair):
+        return self.kind == "ffe" and (self.index == FFE_MAIN_TAP or
+                                       (self.index == FFE_PRE_TAP and self.owner == ref_pair))
+
+    def __repr__(self):
+        return f"{self.kind}[{self.owner}][{self.index}]"
+
+
+def all_taps():
+    """Every tap, placed with the forward map of the specification."""
+    taps = []
+    for p in range(NUM_PAIRS):
+        for j in range(EC_TAPS):
+            u = j // 3
+            taps.append(Tap("echo", p, j, "ec", (p, u // 4), 3 * (u % 4) + j % 3, p, p,
+                            j + TX_REG_AGE))
+        for k in range(FFE_TAPS):
+            c = ffe_class(k)
+            u = echo_class_size(c) + k - sum(FFE_CLASSES[:c])
+            taps.append(Tap("ffe", p, k, "ffe", (p, u // 4 - FFE_BASE), 3 * (u % 4) + c, p, p,
+                            k + FFE_REG_AGE))
+    for c in range(NUM_NEXT):
+        for j in range(NEXT_TAPS):
+            u = j // 3
+            taps.append(Tap("next", c, j, "nx", (c, u // 4), 3 * (u % 4) + j % 3,
+                            c // (NUM_PAIRS - 1), aggressor(c), j + TX_REG_AGE))
+    for p in range(NUM_PAIRS):
+        for k in range(1, DFE_TAPS + 1):
+            v = DFE_TAPS * p + k - 1
+            taps.append(Tap("dfe", p, k, "slc", (v // ROUND,), v % ROUND, p, p, k - 1))
+    return taps

@@ -1,0 +1,29 @@
+import pytest
+
+import lorsim
+
+RTL = lorsim.REPO / "rtl"
+SOURCES = [RTL / name for name in (
+    "lor_pkg.sv", "lor_lms_slot_pkg.sv", "lor_booth_mul.sv", "lor_lms_update.sv",
+    "lor_lms_lane.sv", "lor_lms_dfe_lane.sv", "lor_lms.sv", "chk/lor_lms_chk.sv",
+    "chk/lor_lms_bind.sv")]
+
+TESTS = ["random_updates", "saturation_and_halves", "leak_toward_zero", "skip_unqualified",
+         "every_tap_once_per_round"]
+
+
+def run(size, testcase):
+    lorsim.run(f"lms_{size}", "lor_lms", "lms_tests", sources=SOURCES,
+               defines={"LOR_REDUCED": 1} if size == "reduced" else {}, testcase=testcase,
+               checkers=False, extra_env={"LOR_LMS_SIZE": size})
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_lms(testcase):
+    run("reduced", testcase)
+
+
+# The full size checks the wider slot table and the mixed echo and FFE lane
+@pytest.mark.parametrize("testcase", ["random_updates", "every_tap_once_per_round"])
+def test_lms_full(testcase):
+    run("full", testcase)

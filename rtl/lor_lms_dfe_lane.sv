@@ -1,0 +1,73 @@
+// LMS add-only lane for the DFE taps
+module lor_lms_dfe_lane
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Read cycle, sign is the decision bit (1 for -1)
+    input logic [ErrW-1:0] err_i,
+    input logic sign_i,
+    input logic [CoefW-1:0] coef_i,
+    input logic update_i,
+
+    // Controls of the operation in stage 2
+    input logic [  MuW-1:0] mu_i,
+    input logic [LeakW-1:0] leak_i,
+
+    output logic [CoefW-1:0] coef_o,
+    output logic wen_o
+);
+
+  // Two bits over the error hold -(-8192) plus the largest useful bias
+  localparam int unsigned ProdW = ErrW + 2;
+
+  // Error times decision
+  logic signed [ProdW-1:0] err_ext;
+  logic [ProdW-1:0] term;
+
+  assign err_ext = ProdW'($signed(err_i));
+  assign term = sign_i ? -err_ext : err_ext;
+
+  // Stage 1 registers
+  logic update_q;
+  logic [ProdW-1:0] term_q;
+  logic [CoefW-1:0] coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= 1'b0;
+    end else begin
+      update_q <= update_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q <= '0;
+      coef_q <= '0;
+    end else if (update_i) begin
+      term_q <= term;
+      coef_q <= coef_i;
+    end
+  end
+
+  // Round, leak and saturate
+  lor_lms_update #(
+      .ProdW(ProdW)
+  ) u_update (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .update_i(update_q),
+      .sum_i(term_q),
+      .carry_i('0),
+      .coef_i(coef_q),
+      .negate_i(1'b0),
+      .mu_i(mu_i),
+      .leak_i(leak_i),
+      .group_i(GrpDfe),
+      .coef_o(coef_o),
+      .wen_o(wen_o)
+  );
+
+endmodule
