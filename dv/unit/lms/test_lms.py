@@ -2,7 +2,7 @@ import pytest
 
 import lorsim
 
-RTL = lorsim.REPO / "rtl"
+RTL = lorsim.SRC_ROOT / "rtl"
 SOURCES = [RTL / name for name in (
     "lor_pkg.sv", "lor_lms_slot_pkg.sv", "lor_booth_mul.sv", "lor_lms_update.sv",
     "lor_lms_lane.sv", "lor_lms_dfe_lane.sv", "lor_lms.sv", "chk/lor_lms_chk.sv",
@@ -23,7 +23,9 @@ def test_lms(testcase):
     run("reduced", testcase)
 
 
-# The full size checks the wider slot table and the mixed echo and FFE lane
+# The full size checks the wider slot table and the mixed echo and FFE lane.
+# Its build takes several minutes, so it runs with the full-size top tests.
+@pytest.mark.slow
 @pytest.mark.parametrize("testcase", ["random_updates", "every_tap_once_per_round"])
 def test_lms_full(testcase):
     run("full", testcase)
