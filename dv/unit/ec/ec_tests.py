@@ -1,0 +1,23 @@
+"""lor_ec unit tests against the exact Python canceller model."""
+
+import cocotb
+
+import canc_scenarios
+
+
+@cocotb.test()
+async def random_stream(dut):
+    """Random words and coefficients, then read-modify-write and fresh writes mid-stream."""
+    await canc_scenarios.random_stream(dut, "ec")
+
+
+@cocotb.test()
+async def saturation(dut):
+    """Full-scale words and coefficients of both signs, and the exact saturation edges."""
+    await canc_scenarios.saturation(dut, "ec")
+
+
+@cocotb.test()
+async def visibility(dut):
+    """Tap-by-tap writes: read in window T, written back in T + 1, used from T + 2."""
+    await canc_scenarios.visibility(dut, "ec")
