@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Draw mutant lines from the unit RTL with shuf and append them to the table
+#
+# Usage: dv/mutants/draw_mutants.sh COUNT_CONTROL COUNT_DATAPATH [SEED]
+# Candidate lines are those where an operator of the fixed list applies. A line
+# counts as control when it sits in a condition, a case item or a state,
+# counter or enable assignment, and as datapath otherwise. Rows already in the
+# table are never drawn again, and earlier rows are never rewritten.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+control=$1
+datapath=$2
+seed=${3:-lorient}
+table=dv/mutants/mutants.tsv
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+units=$(grep -v '^[+/-]' rtl/lor_full.f | grep -v -e lor_pkg -e lor_top -e lor_rst_sync)
+python3 dv/mutants/candidates.py $units > "$work/all.tsv"
+
+if [ ! -f "$table" ]; then
+  printf '# Deliberate test bugs: each row is applied to a copy of rtl/ and run against its test\n' > "$table"
+  printf 'id\tclass\tfile\tline\told\tnew\ttest\n' >> "$table"
+fi
+{ grep '^M' "$table" || true; } | cut -f3,4 > "$work/taken"
+grep -v -F -f <(awk -F'\t' '{print $1"\t"$2"\t"}' "$work/taken") "$work/all.tsv" > "$work/free" || true
+
+random_source() { yes "$seed"; }
+next=$(( $(grep -c '^M' "$table" || true) + 1 ))
+for class in control datapath; do
+  count=$control
+  [ "$class" = datapath ] && count=$datapath
+  awk -F'\t' -v c="$class" '$1 == c' "$work/free" \
+    | shuf -n "$count" --random-source=<(random_source) > "$work/$class"
+  while IFS=$'\t' read -r cls file line old new test; do
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$cls" "$file" "$line" "$old" "$new" "$test" >> "$table"
+    next=$(( next + 1 ))
+  done < "$work/$class"
+done
+echo "table: $(( next - 1 )) rows in $table"
