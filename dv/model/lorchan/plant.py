@@ -1,0 +1,129 @@
+"""Per-pair echo, NEXT and far-end responses of one cable installation."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import cable
+
+NUM_PAIRS = 4
+
+ECHO_TAPS_FULL = 256
+NEXT_TAPS_FULL = 64
+ECHO_TAPS_REDUCED = 32
+NEXT_TAPS_REDUCED = 12
+FAR_TAPS = 96
+FAR_PHASES = 1024
+
+REDUCED_MAX_METRES = 10.0
+
+# Transmit to ADC latency of the AFE, in symbols
+AFE_LATENCY = 1.5
+
+
+@dataclass
+class Plant:
+    near: np.ndarray          # [victim, aggressor, tap], echo on the diagonal
+    far_table: np.ndarray     # [pair, phase, tap]
+    far_delay: np.ndarray     # bulk far-end delay per pair, symbols
+    pair_metres: np.ndarray
+    next_loss_db: np.ndarray  # [victim, aggressor] at 100 MHz, 0 on the diagonal
+    sample_offset: float      # our sampling instant after our transmit edge, symbols
+
+
+def _reflections(rng, metres):
+    """Connector and structural reflections as (distance, coefficient) pairs."""
+    points = []
+    panel = min(2.0, metres / 2)
+    points.append((panel, rng.choice([-1, 1]) * rng.uniform(0.03, 0.05)))
+    if metres > 4.0:
+        points.append((metres - 2.0, rng.choice([-1, 1]) * rng.uniform(0.03, 0.05)))
+    points.append((metres, rng.choice([-1, 1]) * rng.uniform(0.08, 0.12)))
+
+    # Structural return loss, a small random mismatch every half metre
+    step = 0.5
+    for distance in np.arange(step, metres, step):
+        points.append((distance, rng.normal(0.0, 0.008)))
+    return points
+
+
+def _sum_of_paths(freq, paths):
+    """Sum of weight * cable(2 distance) over (distance, weight) paths."""
+    # Above 2 GHz the AFE filters are 95 dB down, so the paths are summed
+    # below it only to keep the build fast
+    inband = freq < 2e9
+    per_metre = np.log(cable.cable(freq[inband], 1.0))
+    distances = np.array([distance for distance, _ in paths])
+    weights = np.array([weight for _, weight in paths])
+    total = np.zeros_like(freq, dtype=complex)
+    for start in range(0, distances.size, 32):
+        chunk = slice(start, start + 32)
+        total[inband] += weights[chunk] @ np.exp(np.outer(2 * distances[chunk], per_metre))
+    return total
+
+
+def _echo_transfer(freq, rng, metres):
+    hybrid_gain = rng.uniform(0.45, 0.7)
+    rising = 1j * freq / 80e6
+    hybrid = hybrid_gain * (0.7 + 0.3 * rising / (1 + rising))
+    return hybrid + _sum_of_paths(freq, _reflections(rng, metres))
+
+
+def _next_transfer(freq, rng, metres, reduced, loss_db):
+    couplings = [(0.0, 1.0), (min(2.0, metres / 2), rng.uniform(0.5, 0.9))]
+    if not reduced:
+        for distance in np.arange(3.0, min(metres, 15.0), 1.0):
+            couplings.append((distance, rng.normal(0.0, 0.15)))
+    signed = [(distance, rng.choice([-1, 1]) * weight) for distance, weight in couplings]
+    derivative = 1j * freq / cable.NEXT_REFERENCE_HZ
+    transfer = derivative * _sum_of_paths(freq, signed)
+
+    # Scale the 10 to 100 MHz average of the coupling, with its f slope taken
+    # out, to the drawn NEXT loss. A single-frequency fit would let a notch at
+    # 100 MHz blow up the rest of the band.
+    band = (freq >= 10e6) & (freq <= cable.NEXT_REFERENCE_HZ)
+    level = np.sqrt(np.mean(np.abs(transfer[band] / derivative[band]) ** 2))
+    return transfer * (10 ** (-loss_db / 20) / level)
+
+
+def build(length_m, seed, reduced, skew_percent=1.5):
+    if reduced and length_m > REDUCED_MAX_METRES:
+        raise ValueError(f"reduced channel spans at most {REDUCED_MAX_METRES} m")
+    rng = np.random.default_rng([seed, 0x5EED])
+    freq = cable.frequency_grid()
+    front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
+        freq, cable.RX_FILTER_HZ, 2)
+    afe = cable.delay(freq, AFE_LATENCY)
+
+    echo_taps = ECHO_TAPS_REDUCED if reduced else ECHO_TAPS_FULL
+    next_taps = NEXT_TAPS_REDUCED if reduced else NEXT_TAPS_FULL
+    sample_offset = rng.uniform(0.0, 1.0)
+
+    # Pairs differ in length by up to skew_percent, which sets the skew
+    spread = rng.uniform(-1.0, 1.0, NUM_PAIRS)
+    pair_metres = length_m * (1 + spread * skew_percent / 100)
+    next_loss = np.zeros((NUM_PAIRS, NUM_PAIRS))
+    near = np.zeros((NUM_PAIRS, NUM_PAIRS, echo_taps))
+    for victim in range(NUM_PAIRS):
+        echo = cable.pulse(freq, front * afe * _echo_transfer(freq, rng, pair_metres[victim]))
+        near[victim, victim] = cable.sample(echo, sample_offset, echo_taps)
+        for aggressor in range(NUM_PAIRS):
+            if aggressor == victim:
+                continue
+            next_loss[victim, aggressor] = rng.uniform(35.0, 45.0)
+            coupling = _next_transfer(freq, rng, length_m, reduced, next_loss[victim, aggressor])
+            crosstalk = cable.pulse(freq, front * afe * coupling)
+            near[victim, aggressor, :next_taps] = cable.sample(crosstalk, sample_offset, next_taps)
+
+    # The current word never carries its own transmit symbol
+    near[:, :, 0] = 0.0
+
+    far_table = np.zeros((NUM_PAIRS, FAR_PHASES + 1, FAR_TAPS))
+    for pair in range(NUM_PAIRS):
+        far = cable.pulse(freq, front * cable.cable(freq, pair_metres[pair], with_delay=False))
+        far_table[pair] = cable.phase_table(far, FAR_TAPS, FAR_PHASES)
+    far_delay = pair_metres * cable.DELAY_PER_METRE
+
+    return Plant(near=near, far_table=far_table, far_delay=far_delay,
+                 pair_metres=pair_metres, next_loss_db=next_loss,
+                 sample_offset=sample_offset)

@@ -1,0 +1,232 @@
+"""Channel, AFE and link partner checks against independent computations."""
+
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from lorchan import Channel, pga_gain  # noqa: E402
+from lorchan import cable, plant  # noqa: E402
+from lorchan.partner import precode_fixed  # noqa: E402
+
+
+def _drive(ch, count, mode, pga=(32, 32, 32, 32), phase=0):
+    words = []
+    for T in range(count):
+        ch.our_tx(T, mode)
+        words.append(ch.adc(T, pga, phase))
+    return np.array(words).T
+
+
+# Cable and plant
+def test_cat5e_insertion_loss_at_100_mhz():
+    loss_db = -20 * np.log10(abs(cable.cable(np.array([100e6]), 100.0)[0]))
+    assert loss_db == pytest.approx(1.967 * 10 + 0.023 * 100 + 0.050 / 10, abs=1e-6)
+
+
+def test_cable_delay_matches_nvp():
+    assert 100 * cable.DELAY_PER_METRE == pytest.approx(101.07, abs=0.05)
+
+
+def test_far_end_reflection_returns_after_202_symbols():
+    echo = plant.build(100, 3, False).near
+    for pair in range(4):
+        response = np.abs(echo[pair, pair])
+        late = 150 + int(np.argmax(response[150:]))
+        assert 200 <= late <= 215
+
+
+def test_pulse_holds_dc_gain():
+    # A constant launch level passes the AFE filters and a short cable at about unit gain
+    table = plant.build(1, 4, False).far_table
+    assert table[:, 0, :].sum(axis=1) == pytest.approx(np.ones(4), abs=0.02)
+
+
+def test_next_is_weaker_than_echo_and_rises_with_frequency():
+    built = plant.build(30, 5, False)
+    for victim in range(4):
+        echo_energy = np.sum(built.near[victim, victim] ** 2)
+        for aggressor in range(4):
+            if aggressor == victim:
+                continue
+            assert 35.0 <= built.next_loss_db[victim, aggressor] <= 45.0
+            response = built.near[victim, aggressor]
+            assert np.sum(response ** 2) < 0.01 * echo_energy
+            # A coupling that rises with f passes almost no DC
+            assert abs(response.sum()) < 0.2 * np.sum(np.abs(response))
+
+
+def test_reduced_plant_fits_reduced_spans():
+    built = plant.build(10, 6, True)
+    assert built.near.shape == (4, 4, 32)
+    for victim in range(4):
+        for aggressor in range(4):
+            if aggressor != victim:
+                assert not built.near[victim, aggressor, 12:].any()
+    with pytest.raises(ValueError):
+        plant.build(30, 6, True)
+
+
+def test_current_word_carries_no_own_transmit():
+    assert not plant.build(10, 7, False).near[:, :, 0].any()
+
+
+# Channel
+def test_same_seed_same_words_and_block_matches_single_steps():
+    first = _drive(Channel(length_m=30, seed=9, ppm=50), 3000, 1, phase=100)
+    block = Channel(length_m=30, seed=9, ppm=50)
+    block.our_tx_block(0, 3000, 1)
+    second = block.adc_block(0, 3000, [32] * 4, 100)
+    assert np.array_equal(first, second)
+    other = _drive(Channel(length_m=30, seed=10, ppm=50), 3000, 1, phase=100)
+    assert not np.array_equal(first, other)
+
+
+def test_near_end_is_the_convolution_of_our_words():
+    ch = Channel(length_m=10, seed=11, noise_db=None)
+    tx = ch.our_tx_block(0, 2000, 1)
+    near = ch._near(0, 2000)
+    for victim in range(4):
+        expected = sum(np.convolve(tx[aggressor], ch.plant.near[victim, aggressor])[:2000]
+                       for aggressor in range(4))
+        assert np.allclose(near[victim], expected, atol=1e-9)
+
+
+def test_training_words_and_silence():
+    ch = Channel(length_m=1, seed=12)
+    assert ch.our_tx(0, 0) == [0, 0, 0, 0]
+    words = ch.our_tx_block(1, 4000, 1)
+    assert set(np.unique(words)) == {-256, 256}
+    data = ch.our_tx_block(4001, 4000, 2)
+    assert data.min() >= -512 and data.max() <= 511
+
+
+def test_words_must_come_in_order():
+    ch = Channel(length_m=1, seed=13)
+    ch.our_tx(0, 1)
+    with pytest.raises(ValueError):
+        ch.adc(1, [32] * 4, 0)
+    ch.adc(0, [32] * 4, 0)
+    ch.adc(1, [32] * 4, 0)
+    with pytest.raises(ValueError):
+        ch.adc(2, [32] * 4, 0)
+
+
+def test_pga_steps_half_a_db():
+    assert pga_gain(44) / pga_gain(32) == pytest.approx(2.0, rel=0.01)
+    quiet = _drive(Channel(length_m=100, seed=14), 4000, 1, pga=(30,) * 4)
+    loud = _drive(Channel(length_m=100, seed=14), 4000, 1, pga=(42,) * 4)
+    ratio = loud[:, 100:].std(axis=1) / quiet[:, 100:].std(axis=1)
+    assert ratio == pytest.approx(np.full(4, pga_gain(42) / pga_gain(30)), rel=0.01)
+
+
+def test_adc_clips_at_its_range():
+    words = _drive(Channel(length_m=1, seed=15), 2000, 1, pga=(63,) * 4)
+    assert words.min() == -1024 and words.max() == 1023
+
+
+def test_phase_code_wraps_the_short_way():
+    ch = Channel(length_m=1, seed=16)
+    ch.our_tx(0, 1)
+    ch.adc(0, [32] * 4, 0)
+    ch.our_tx(1, 1)
+    ch.adc(1, [32] * 4, 1000)
+    assert ch.theta[1] == pytest.approx(-24 / 1024)
+
+
+def test_half_ui_code_samples_the_pulse_half_a_symbol_later():
+    ch = Channel(length_m=30, seed=17)
+    symbol = ch.cursor_symbol(1000, 0)
+    early = ch._far_rows(np.array([ch._partner_position(1000, 0.0, 0)]), 0)[1][0]
+    late = ch._far_rows(np.array([ch._partner_position(1000, 0.5, 0)]), 0)[1][0]
+    # The same table sampled half a symbol on, straight from the fine pulse
+    position = ch._partner_position(1000, 0.5, 0)
+    fraction = position - np.floor(position)
+    expected = np.interp((np.arange(plant.FAR_TAPS) + fraction) * cable.OVERSAMPLE,
+                         np.arange(cable.OVERSAMPLE * cable.BUILD_SYMBOLS), _far_pulse(ch, 0))
+    assert np.allclose(late, expected, atol=1e-6)
+    assert not np.allclose(early, late)
+    assert symbol >= 0
+
+
+def _far_pulse(ch, pair):
+    freq = cable.frequency_grid()
+    front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
+        freq, cable.RX_FILTER_HZ, 2)
+    return cable.pulse(freq, front * cable.cable(freq, ch.plant.pair_metres[pair], with_delay=False))
+
+
+def test_partner_clock_offset_slips_one_symbol_per_10000():
+    ch = Channel(length_m=30, seed=18, ppm=100)
+    ch.our_tx_block(0, 20001, 1)
+    ch.adc_block(0, 20001, [32] * 4, 0)
+    slip = ch.cursor_symbol(20000, 0) - ch.cursor_symbol(0, 0)
+    assert slip in (20001, 20002, 20003)
+
+
+def test_precoder_matches_the_equation():
+    ch = Channel(length_m=10, seed=19)
+    ch.our_tx_block(0, 3000, 1)
+    ch.adc_block(0, 3000, [32] * 4, 0)
+    rng = np.random.default_rng(0)
+    taps = rng.integers(-300, 300, (4, 24))
+    announce = ch.partner.announce(taps)
+    ch.our_tx_block(3000, 3000, 2)
+    ch.adc_block(3000, 3000, [32] * 4, 0)
+    assert announce >= 3000
+    for pair in range(4):
+        first = ch.partner.data_start[pair]
+        sent = ch.partner.sent[pair]
+        levels = ch.partner.levels[pair]
+        assert set(np.unique(sent[first - 100:first])) <= {-512.0, 512.0}
+        history = [int(v) for v in sent[first - 24:first]]
+        for k in range(first, first + 500):
+            feedback = sum(int(b) * x for b, x in zip(taps[pair], reversed(history[-24:])))
+            value = 64 * int(levels[k]) - ((feedback + 256) >> 9)
+            expected = (value + 1024) % 2048 - 1024
+            assert sent[k] == expected
+            assert levels[k] % 2 == 1 and -15 <= levels[k] <= 15
+            history.append(expected)
+
+
+def test_precode_helper_wraps_into_the_soft_range():
+    history = np.full(24, 1000)
+    taps = np.full(24, 100)
+    value = precode_fixed(15, history, taps)
+    assert -1024 <= value < 1024
+
+
+def test_announce_lands_the_first_symbol_on_the_switch_index():
+    ch = Channel(length_m=100, seed=20)
+    ch.our_tx_block(0, 2000, 1)
+    ch.adc_block(0, 2000, [32] * 4, 0)
+    skew = ch.deskew()
+    announce = ch.partner.announce(np.zeros((4, 24), dtype=np.int64), skew)
+    for pair in range(4):
+        word = announce + 32 - 11 - skew[pair] - 2
+        assert ch.cursor_symbol(word, pair) == ch.partner.data_start[pair]
+    # With the deskew depths every lane carries the same partner symbol
+    assert len(set(ch.partner.data_start)) == 1
+
+
+def test_impulse_bursts_only_when_asked():
+    clean = Channel(length_m=30, seed=21, noise_db=None)
+    noisy = Channel(length_m=30, seed=21, noise_db=None, impulses=True)
+    for ch in (clean, noisy):
+        ch.our_tx_block(0, 131072, 0)
+    difference = noisy.analog(0, 131072, 0) - clean.analog(0, 131072, 0)
+    assert np.abs(difference).max() > 0.04
+    assert np.mean(np.abs(difference).max(axis=0) > 1e-6) < 0.02
+
+
+def test_block_generation_is_fast():
+    ch = Channel(length_m=100, seed=22, ppm=100)
+    start = time.time()
+    ch.our_tx_block(0, 400_000, 1)
+    words = ch.adc_block(0, 400_000, [32] * 4, 0)
+    assert words.shape == (4, 400_000)
+    assert time.time() - start < 60.0
