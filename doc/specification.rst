@@ -45,6 +45,21 @@ value held in window ``T``. An update computed from values held in window ``T``
 is held from window ``T + 1`` on, except for coefficients, whose updates are
 visible from window ``T + 2`` (the visibility delay ``K``).
 
+Start of operation
+~~~~~~~~~~~~~~~~~~
+
+Every stream of an index below 0 is zero: the transmit and FFE lines reset to
+zero, the estimates held in windows 0 to 3 are zero and the slicer runs on
+``s = 0`` for the indices before 0, whose errors are never qualified. Loop
+state and the sequencer move only at window edges that end a window, so
+``state[0]`` is idle and every loop value held in window 0 is its reset
+value. The gain is the one exception, since it loads ``GAIN_INIT`` at the
+edge before window 0 (see Front-end loops).
+
+``SKEW`` and ``CTRL.REF_PAIR`` must only be written while the sequencer is
+idle. The data switch takes each pair's depth from the window of the
+announcement.
+
 Latency table
 ~~~~~~~~~~~~~
 
@@ -215,8 +230,12 @@ Data mode (PAM-16 modulo slicer, DFE feedback off):
   of ``x`` is the history of ``v`` before the switch. Decision history ``a``
   stops changing in data mode.
 
-The DFE reads its taps as ``B[n + 7]``. In training mode ``a(n-k)`` for ``n-k``
-before the first training index is ``+1`` (the reset value of the history).
+The DFE reads its taps as ``B[n + 7]``. The decision history is set to all
+``+1`` in every residual-mode slicing window, shifts in training and holds in
+data mode, so ``a(n-k)`` before the first training index is ``+1``. The
+history of ``x`` takes the ``x`` of every index (0 in residual mode). Quiet
+and refresh keep each pair in the mode it had, and a pair whose switch index
+has not been reached yet still switches at it.
 
 Level units are the PAM-16 levels ``-15 .. 15`` (odd), so one level unit is 64
 soft units. PAM-2 training uses +8 and -8.
@@ -306,6 +325,10 @@ Update ports
 
 The owning unit presents, for every engine lane it serves, the full register of
 the tap that the lane handles in the current cycle, sign-extended to 26 bits.
+A lane position that holds no tap (echo lane 74 slot 2) reads 0 and ignores
+writes. The engine decides an update from the group enable, ``mu``,
+``lambda``, ``Q`` and ``CTRL.REF_PAIR`` held in the read window ``T``, and
+makes no update in cycles outside a window.
 The engine returns one write word and a write enable per lane three cycles
 later, which is the same slot one window later. The owner writes the tap that
 it presented three cycles before, so the write lands at the edge ending slot
@@ -343,8 +366,8 @@ AGC
 Digital gain
   ``G[T+1] = clamp(G[T] - ((e v) >> GAIN_SHIFT), 0, 2^24 - 1)`` with
   ``e = e_p(T - 9)``, ``v = v_p(T - 9)``, while enabled and ``Q_p[T]``.
-  ``g = G >> 8``. ``G`` is loaded with ``GAIN_INIT * 256`` in every window
-  in which the sequencer is idle, so the first window after idle uses it.
+  ``g = G >> 8``. ``G`` is loaded with ``GAIN_INIT * 256`` at every window
+  edge, the one before window 0 included, at which the sequencer is idle.
 
 Baseline wander
   ``W[T+1] = sat(W[T] + (e << BLW_SHIFT), 32)`` while enabled and ``Q_p[T]``,
@@ -412,7 +435,11 @@ only reaches the far-end level.
 The state held in window ``T + 1`` follows from the state, counter and inputs
 held in window ``T``. The phase counter restarts at 0 on every state change and
 a phase of duration ``D`` occupies exactly ``D`` windows (a duration of 0 acts
-as 1).
+as 1). A phase ends at the first edge where the count plus one reaches the
+duration held in that window, so a duration shortened under a running phase
+ends it at the next edge. Clearing ``CTRL.START`` after idle has no effect.
+Refresh ignores ``pcs_lpi_i`` and always lasts ``DURATION_REFRESH`` windows,
+so a request still high at its end moves straight back to quiet.
 
 Export and data switch
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -438,9 +465,10 @@ windows, still holding, and then back to data.
 Monitor
 -------
 
-``A[T+1] = A[T] - (A[T] >> MSE_SHIFT) + e_p(T - 9)^2`` in 40 bits, updated
-while the state is from AGC to data and the index is valid. ``MSE_p`` reads
-``min(A >> MSE_SHIFT, 2^32 - 1)`` in soft units squared.
+``A[T+1] = min(A[T] - (A[T] >> MSE_SHIFT) + e_p(T - 9)^2, 2^40 - 1)``,
+updated while the state is from AGC to data and the index is valid.
+``MSE_p`` held in window ``T`` reads ``min(A[T] >> MSE_SHIFT, 2^32 - 1)`` with
+the ``MSE_SHIFT`` held in that window, in soft units squared.
 
 Cable diagnostics (not built yet) will stream one echo coefficient per cycle
 past a comparator, from a programmable first tap that skips the hybrid

@@ -191,6 +191,10 @@ class RefModel:
         T = self.window
         cfg = self.cfg.settings()
         state = self.state
+        # The gain loads GAIN_INIT at the edge before window 0 too, because the
+        # sequencer is already idle there
+        if T == 0:
+            self.gain_acc = [cfg.gain_init << 8] * PAIRS
 
         # Ports held in window T
         self.status = self._snapshot(cfg)

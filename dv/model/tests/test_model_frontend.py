@@ -63,10 +63,10 @@ def test_unity_gain_passes_adc():
     assert not np.any(s[:2])
 
 
-def test_gain_held_until_first_window_after_idle():
+def test_gain_loads_init_from_window_0():
     cfg = short_config(start=False)
     cfg.write(0x4C, 77)
     run = Run(cfg)
     run.run([[0] * 4] * 3, [[0] * 4] * 3)
     gains = [g.tolist() for g in run.loops["gain"]]
-    assert gains == [[128] * 4, [77] * 4, [77] * 4]
+    assert gains == [[77] * 4, [77] * 4, [77] * 4]

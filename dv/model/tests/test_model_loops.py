@@ -73,7 +73,7 @@ def test_gain_blw_and_junction():
         assert blw[T + 1].tolist() == expected_blw, T
         moved += int(np.any(gain[T + 1] != gain[T]))
     assert moved > 100
-    assert gain[0].tolist() == [128 << 8] * 4
+    assert gain[0].tolist() == [300 << 8] * 4
 
     # junction with the loop values of the right windows
     adc = np.array(run.adc)
