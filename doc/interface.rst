@@ -155,9 +155,11 @@ registers show the value held in the window of the read.
 Register map
 ------------
 
-Byte addresses, 32-bit registers. Writes honour ``PSTRB``. Reserved bits read
-as 0. An access to an unmapped address completes with ``PSLVERR`` and has no
-effect.
+Byte addresses, 32-bit registers, with ``PADDR[1:0]`` ignored. Writes honour
+``PSTRB``. Reserved bits read as 0. A write to a read-only register completes
+without error and has no effect. An access to an unmapped address completes
+with ``PSLVERR`` and has no effect. ``PRDATA`` is 0 except in the access
+cycle of a read.
 
 .. list-table::
    :header-rows: 1
