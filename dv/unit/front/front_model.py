@@ -1,0 +1,207 @@
+"""Window-level model of the AFE interface and the receive front end."""
+
+NUM_PAIRS = 4
+SKEW_MAX = 12
+LAT_OUT = 11
+FIFO_ENTRIES = SKEW_MAX + 2
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift if shift else value
+
+
+class FrontModel:
+    """Steps one window at a time.
+
+    Call expected(T) for the values held in window T, then step(T, win) with
+    the inputs held in window T (and the ADC word T, already captured).
+    """
+
+    def __init__(self, tx_depth):
+        self.tx_depth = tx_depth
+        self.adc = {}
+        self.tx = {}
+        self.lpi = {}
+        self.data_start = {}
+        self.slc = {}
+        self.cfg = {}
+        # Loop states held in window -1, the cycles before the first strobe
+        self.gain_acc = {-1: [128 << 8] * NUM_PAIRS}
+        self.blw_acc = {-1: [0] * NUM_PAIRS}
+        self.pga = {-1: [32] * NUM_PAIRS}
+        self.peak = [0] * NUM_PAIRS
+        self.block = 0
+        self.clip_hold_count = {-1: [0] * NUM_PAIRS}
+        self.clip_count = {-1: [0] * NUM_PAIRS}
+        self.clip_any = {}
+        self.resid = {}
+        # Deskew FIFOs: written history and unread count per pair
+        self.history = [[] for _ in range(NUM_PAIRS)]
+        self.unread = [0] * NUM_PAIRS
+        self.started = False
+        self.depth_prev = [0] * NUM_PAIRS
+        self.lanes = {}
+        self.overflow = False
+
+    # Values held in window T
+    def blw(self, t, p):
+        return sat(self.blw_acc[t][p] >> 4, 27)
+
+    def gain(self, t, p):
+        return self.gain_acc[t][p] >> 8
+
+    def ffe_x(self, t, p):
+        if t - 2 not in self.resid:
+            return 0
+        product = self.resid[t - 2][p] * self.gain(t - 1, p)
+        return sat(rnd(product, 12), 10)
+
+    def pcs(self, t):
+        """Lane outputs (valid, soft, dec, erasure) held in window t."""
+        return self.lanes.get(t, (False, [0] * 4, [0] * 4, [0] * 4))
+
+    def pcs_latency(self, t):
+        """The same outputs from the latency rule, valid while no bubble has occurred."""
+        idle = (False, [0] * 4, [0] * 4, [0] * 4)
+        if t < 1 or t - 1 not in self.cfg:
+            return idle
+        cfg = self.cfg[t - 1]
+        depth = [min(d, SKEW_MAX) for d in cfg["skew"]]
+        if t < LAT_OUT + max(depth):
+            return idle
+        soft, dec, erasure = [], [], []
+        for lane in range(NUM_PAIRS):
+            pair = cfg["pair_map"][lane]
+            n = t - LAT_OUT - depth[pair]
+            s, d, e = self.slc[n + 9]["out"][pair]
+            if cfg["polarity"][lane]:
+                s = min(-s, (1 << 13) - 1)
+                d = -d
+            soft.append(s)
+            dec.append(d)
+            erasure.append(e)
+        return (True, soft, dec, erasure)
+
+    def expected(self, t):
+        out = {}
+        out["adc_s0"] = self.adc.get(t, [0] * 4)
+        out["txline"] = [[self.tx.get(t - a, [0] * 4)[p] for a in range(self.tx_depth)]
+                         for p in range(NUM_PAIRS)]
+        out["lpi"] = self.lpi.get(t, 0)
+        out["data_start"] = self.data_start.get(t, 0)
+        out["phase"] = t % 4
+        out["run"] = int(t >= 0)
+        out["pcs"] = self.pcs(t)
+        out["pcs_latency"] = self.pcs_latency(t)
+        out["ffe_x"] = [self.ffe_x(t, p) for p in range(NUM_PAIRS)]
+        out["pga"] = list(self.pga[t])
+        out["clip_block"] = [int(c != 0) for c in self.clip_hold_count[t]]
+        out["clip_count"] = list(self.clip_count[t])
+        out["clip_event"] = int(self.clip_any.get(t - 1, False))
+        out["gain"] = [self.gain(t, p) for p in range(NUM_PAIRS)]
+        return out
+
+    def capture(self, n, adc, tx, lpi, data_start):
+        """Word n, sampled at the edge that ends window n - 1."""
+        self.adc[n] = list(adc)
+        self.tx[n] = list(tx)
+        self.lpi[n] = lpi
+        self.data_start[n] = data_start
+
+    def deskew(self, t, win):
+        """Deskew FIFOs at the edge that ends window t."""
+        cfg = win["cfg"]
+        depth = [min(d, SKEW_MAX) for d in cfg["skew"]]
+        if not self.started or depth != self.depth_prev:
+            # Line up on the newest depth + 1 entries of each pair
+            for p in range(NUM_PAIRS):
+                self.unread[p] = min(len(self.history[p]), FIFO_ENTRIES, depth[p] + 1)
+        if all(self.unread[p] > depth[p] for p in range(NUM_PAIRS)):
+            heads = [self.history[p][-self.unread[p]] for p in range(NUM_PAIRS)]
+            soft, dec, erasure = [], [], []
+            for lane in range(NUM_PAIRS):
+                s, d, e = heads[cfg["pair_map"][lane]]
+                if cfg["polarity"][lane]:
+                    s = min(-s, (1 << 13) - 1)
+                    d = -d
+                soft.append(s)
+                dec.append(d)
+                erasure.append(e)
+            self.lanes[t + 1] = (True, soft, dec, erasure)
+            self.unread = [u - 1 for u in self.unread]
+            self.started = True
+        for p in range(NUM_PAIRS):
+            if win["valid"][p]:
+                self.history[p] = self.history[p][-FIFO_ENTRIES + 1:] + [win["out"][p]]
+                self.unread[p] += 1
+                if self.unread[p] > FIFO_ENTRIES:
+                    self.overflow = True
+                    self.unread[p] = FIFO_ENTRIES
+        self.depth_prev = depth
+
+    def step(self, t, win):
+        cfg = win["cfg"]
+        self.cfg[t] = cfg
+        self.slc[t] = win
+        adc = self.adc.get(t, [0] * 4)
+        self.deskew(t, win)
+
+        # Summing junction, rounded residual of index t - 4
+        resid = []
+        for p in range(NUM_PAIRS):
+            word = self.adc.get(t - 4, [0] * 4)[p]
+            r = (word << 15) - win["ec"][p] - sum(win["nx"][3 * p + i] for i in range(3))
+            r -= self.blw(t, p)
+            assert -(1 << 29) <= r < (1 << 29)
+            resid.append(rnd(r, 11))
+        self.resid[t] = resid
+
+        # Gain and wander loops
+        gain_next, blw_next = [], []
+        for p in range(NUM_PAIRS):
+            acc = self.gain_acc[t][p]
+            err = win["err"][p]
+            if win["state"] == 0:
+                acc = cfg["gain_init"] << 8
+            elif win["gain_en"] and win["qualify"][p]:
+                acc -= (err * win["unreduced"][p]) >> cfg["gain_shift"]
+                acc = max(0, min((1 << 24) - 1, acc))
+            gain_next.append(acc)
+            wacc = self.blw_acc[t][p]
+            if win["blw_en"] and win["qualify"][p]:
+                wacc = sat(wacc + (err << cfg["blw_shift"]), 32)
+            blw_next.append(wacc)
+        self.gain_acc[t + 1] = gain_next
+        self.blw_acc[t + 1] = blw_next
+
+        # AGC
+        pga = list(self.pga[t])
+        if win["agc_en"]:
+            last = self.block == 255
+            for p in range(NUM_PAIRS):
+                peak = max(self.peak[p], abs(adc[p]))
+                if last:
+                    if peak >= cfg["agc_high"]:
+                        pga[p] = max(pga[p] - 1, 0)
+                    elif peak < cfg["agc_low"]:
+                        pga[p] = min(pga[p] + 1, 63)
+                    peak = 0
+                self.peak[p] = peak
+            self.block = (self.block + 1) % 256
+        else:
+            self.block = 0
+            self.peak = [0] * NUM_PAIRS
+        self.pga[t + 1] = pga
+
+        # Clip block and count
+        clips = [a in (-1024, 1023) for a in adc]
+        self.clip_any[t] = any(clips)
+        self.clip_hold_count[t + 1] = [
+            24 + cfg["clip_hold"] if c else max(b - 1, 0)
+            for c, b in zip(clips, self.clip_hold_count[t])]
+        self.clip_count[t + 1] = [min(k + c, 65535) for c, k in zip(clips, self.clip_count[t])]

@@ -1,0 +1,150 @@
+// Checker for lor_afe_if
+module lor_afe_if_chk
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [SlotW-1:0] slot_i,
+    input logic [PhaseW-1:0] phase_i,
+    input logic strobe_i,
+    input logic run_i,
+    input logic [NumPairs-1:0][AdcW-1:0] adc_s0_i,
+    input logic [NumPairs-1:0] deskew_valid_i,
+    input logic [NumPairs-1:0][SkewW-1:0] deskew_depth_i,
+    input logic deskew_align_i,
+    input logic [NumPairs-1:0] deskew_ready_i,
+    input logic deskew_read_i,
+    input logic [NumPairs-1:0][SkewW-1:0] deskew_fill_i,
+    input logic [NumPairs-1:0][SkewW-1:0] deskew_count_i,
+    input logic [NumPairs-1:0][SkewW:0] deskew_count_next_i,
+    input logic [NumPairs-1:0][SoftW-1:0] rx_soft_i,
+    input logic [NumPairs-1:0][DecW-1:0] rx_dec_i,
+    input logic [NumPairs-1:0] rx_erasure_i,
+    input logic rx_valid_i
+);
+
+  localparam int unsigned Entries = SkewMax + 2;
+
+  // Checks start with the first reset, because the state and the reset
+  // synchronizer hold random values before it
+  bit   reset_seen;
+  logic active;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign active = rst_ni && reset_seen;
+
+  // Time base
+  a_slot_range :
+  assert property (@(posedge clk_i) disable iff (!active) slot_i < SlotW'(SlotsPerSym));
+
+  a_slot_step :
+  assert property (@(posedge clk_i) disable iff (!active)
+      slot_i != SlotW'(SlotsPerSym - 1) |=> slot_i == $past(
+      slot_i
+  ) + 1'b1);
+
+  a_slot_wrap :
+  assert property (@(posedge clk_i) disable iff (!active)
+      slot_i == SlotW'(SlotsPerSym - 1) |=> slot_i == '0);
+
+  a_strobe_slot :
+  assert property (@(posedge clk_i) disable iff (!active)
+      strobe_i == (slot_i == SlotW'(SlotsPerSym - 1)));
+
+  a_phase_step :
+  assert property (@(posedge clk_i) disable iff (!active) strobe_i |=> phase_i == $past(
+      phase_i
+  ) + 1'b1);
+
+  a_phase_hold :
+  assert property (@(posedge clk_i) disable iff (!active) !strobe_i |=> $stable(phase_i));
+
+  a_run_sticky :
+  assert property (@(posedge clk_i) disable iff (!active) run_i |=> run_i);
+
+  a_run_start :
+  assert property (@(posedge clk_i) disable iff (!active) strobe_i |=> run_i);
+
+  // Captures only at the window edge
+  a_adc_hold :
+  assert property (@(posedge clk_i) disable iff (!active) !strobe_i |=> $stable(adc_s0_i));
+
+  // Deskew FIFOs
+  a_read_all_ready :
+  assert property (@(posedge clk_i) disable iff (!active)
+      strobe_i && deskew_read_i |-> &deskew_ready_i);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    a_depth_range :
+    assert property (@(posedge clk_i) disable iff (!active) deskew_depth_i[p] <= SkewW'(SkewMax));
+
+    a_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!active)
+        strobe_i && deskew_read_i |-> deskew_count_i[p] > deskew_depth_i[p]);
+
+    // Readiness is sampled in slot 1 and must still hold at the window edge
+    a_ready_current :
+    assert property (@(posedge clk_i) disable iff (!active)
+        strobe_i |-> deskew_ready_i[p] == (deskew_count_i[p] > deskew_depth_i[p]));
+
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!active)
+        strobe_i |-> deskew_count_next_i[p] <= (SkewW + 1)'(Entries));
+
+    // Nothing is read that was never written
+    a_count_within_fill :
+    assert property (@(posedge clk_i) disable iff (!active) deskew_count_i[p] <= deskew_fill_i[p]);
+
+    a_fill_range :
+    assert property (@(posedge clk_i) disable iff (!active) deskew_fill_i[p] <= SkewW'(Entries));
+
+    a_fill_step :
+    assert property (@(posedge clk_i) disable iff (!active)
+        strobe_i && deskew_valid_i[p] && deskew_fill_i[p] < SkewW'(Entries)
+        |=> deskew_fill_i[p] == $past(
+        deskew_fill_i[p]
+    ) + 1'b1);
+
+    a_fill_hold :
+    assert property (@(posedge clk_i) disable iff (!active)
+        !(strobe_i && deskew_valid_i[p]) |=> $stable(
+        deskew_fill_i[p]
+    ));
+
+    // Aligned pairs hold exactly their depth plus the entry being read
+    a_aligned_count :
+    assert property (@(posedge clk_i) disable iff (!active)
+        strobe_i && deskew_align_i && deskew_ready_i[p]
+        |-> deskew_count_i[p] == deskew_depth_i[p] + 1'b1);
+  end
+
+  // PCS outputs
+  a_valid_slot0 :
+  assert property (@(posedge clk_i) disable iff (!active) rx_valid_i |-> slot_i == '0);
+
+  a_valid_from_read :
+  assert property (@(posedge clk_i) disable iff (!active) strobe_i |=> rx_valid_i == $past(
+      deskew_read_i
+  ));
+
+  a_outputs_idle :
+  assert property (@(posedge clk_i) disable iff (!active)
+      slot_i == '0 && !rx_valid_i |-> rx_soft_i == '0 && rx_dec_i == '0 && rx_erasure_i == '0);
+
+  a_outputs_held :
+  assert property (@(posedge clk_i) disable iff (!active) !strobe_i |=> $stable(
+      rx_soft_i
+  ) && $stable(
+      rx_dec_i
+  ) && $stable(
+      rx_erasure_i
+  ));
+
+endmodule

@@ -1,0 +1,238 @@
+// Symbol interface to the AFE and PCS
+//
+// The slot and round-phase counters start with the datapath reset release and
+// drive the strobe and the time base of every unit. At each window edge we
+// capture the ADC words and PCS controls and shift the four transmit delay
+// lines. On the way out each physical pair passes its own deskew FIFO, and the
+// read side applies the pair map and the polarity flip.
+module lor_afe_if
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    output logic afe_strobe_o,
+    input logic [NumPairs-1:0][AdcW-1:0] afe_adc_i,
+    input logic [NumPairs-1:0][TxW-1:0] pcs_tx_i,
+    input logic pcs_lpi_i,
+    input logic pcs_data_start_i,
+    // Only the skew, pair map and polarity fields are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csr_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output timebase_t afe_all_tb_o,
+    output logic [NumPairs-1:0][AdcW-1:0] afe_rxf_adc_s0_o,
+    output logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_all_txline_s0_o,
+    output logic afe_seq_lpi_s0_o,
+    output logic afe_seq_data_start_s0_o,
+    // The PCS takes the soft value, decision and erasure, the rest of the
+    // slicer record goes to other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slicer_out_t [NumPairs-1:0] slc_afe_out_s9_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [NumPairs-1:0][SoftW-1:0] pcs_rx_soft_o,
+    output logic [NumPairs-1:0][DecW-1:0] pcs_rx_dec_o,
+    output logic [NumPairs-1:0] pcs_rx_erasure_o,
+    output logic pcs_rx_valid_o
+);
+
+  localparam int unsigned EntryW = SoftW + DecW + 1;
+
+  typedef struct packed {
+    logic [SoftW-1:0] soft_value;
+    logic [DecW-1:0] dec;
+    logic erasure;
+  } deskew_entry_t;
+
+  // Time base
+  logic [SlotW-1:0] slot_q;
+  logic [PhaseW-1:0] phase_q;
+  logic strobe_q;
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q   <= '0;
+      strobe_q <= 1'b0;
+    end else begin
+      slot_q   <= (slot_q == SlotW'(SlotsPerSym - 1)) ? '0 : slot_q + 1'b1;
+      strobe_q <= slot_q == SlotW'(SlotsPerSym - 2);
+    end
+  end
+
+  // Phase resets to 3 because the first strobe moves it to 0 for window 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseW'(SymsPerRound - 1);
+      run_q   <= 1'b0;
+    end else if (strobe_q) begin
+      phase_q <= phase_q + 1'b1;
+      run_q   <= 1'b1;
+    end
+  end
+
+  assign afe_strobe_o = strobe_q;
+
+  always_comb begin
+    afe_all_tb_o = '0;
+    afe_all_tb_o.run = run_q;
+    afe_all_tb_o.win_edge = strobe_q;
+    afe_all_tb_o.slot = slot_q;
+    afe_all_tb_o.phase = phase_q;
+  end
+
+  // Input capture
+  logic [NumPairs-1:0][AdcW-1:0] adc_s0_q;
+  logic lpi_s0_q;
+  logic data_start_s0_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adc_s0_q <= '0;
+      lpi_s0_q <= 1'b0;
+      data_start_s0_q <= 1'b0;
+    end else if (strobe_q) begin
+      adc_s0_q <= afe_adc_i;
+      lpi_s0_q <= pcs_lpi_i;
+      data_start_s0_q <= pcs_data_start_i;
+    end
+  end
+
+  assign afe_rxf_adc_s0_o = adc_s0_q;
+  assign afe_seq_lpi_s0_o = lpi_s0_q;
+  assign afe_seq_data_start_s0_o = data_start_s0_q;
+
+  // Transmit delay lines, one register per age
+  for (genvar p = 0; p < NumPairs; p++) begin : g_txline
+    logic [TxLineDepth-1:0][TxW-1:0] line_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_q[0] <= '0;
+      end else if (strobe_q) begin
+        line_q[0] <= pcs_tx_i[p];
+      end
+    end
+
+    for (genvar a = 1; a < TxLineDepth; a++) begin : g_age
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          line_q[a] <= '0;
+        end else if (strobe_q) begin
+          line_q[a] <= line_q[a-1];
+        end
+      end
+    end
+
+    assign afe_all_txline_s0_o[p] = line_q;
+  end
+
+  // Deskew FIFOs
+  logic [NumPairs-1:0] deskew_valid;
+  logic [NumPairs-1:0][SkewW-1:0] deskew_depth;
+  logic [NumPairs-1:0][SkewW-1:0] depth_q;
+  logic started_q;
+  logic deskew_align;
+  logic [NumPairs-1:0] deskew_ready;
+  logic deskew_read;
+  deskew_entry_t [NumPairs-1:0] deskew_head;
+  // Levels are watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumPairs-1:0][SkewW-1:0] deskew_fill;
+  logic [NumPairs-1:0][SkewW-1:0] deskew_count;
+  logic [NumPairs-1:0][SkewW:0] deskew_count_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_deskew
+    deskew_entry_t entry;
+
+    assign entry.soft_value = slc_afe_out_s9_i[p].soft_value;
+    assign entry.dec = slc_afe_out_s9_i[p].dec;
+    assign entry.erasure = slc_afe_out_s9_i[p].erasure;
+    assign deskew_valid[p] = slc_afe_out_s9_i[p].valid;
+    assign deskew_depth[p] = (cfg_i.skew[p] > SkewW'(SkewMax)) ? SkewW'(SkewMax) : cfg_i.skew[p];
+
+    lor_afe_deskew #(
+        .DataW(EntryW)
+    ) u_deskew (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .sample_i(slot_q == SlotW'(1)),
+        .edge_i(strobe_q),
+        .write_i(deskew_valid[p]),
+        .data_i(entry),
+        .depth_i(deskew_depth[p]),
+        .align_i(deskew_align),
+        .read_i(deskew_read),
+        .ready_o(deskew_ready[p]),
+        .data_o(deskew_head[p]),
+        .fill_o(deskew_fill[p]),
+        .count_o(deskew_count[p]),
+        .count_next_o(deskew_count_next[p])
+    );
+  end
+
+  // Until the first read, and again after a SKEW change, every pair lines up
+  // on its newest entries. Otherwise a pair that fills early would run ahead,
+  // and a new depth would stall all four lanes or build up extra latency.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depth_q   <= '0;
+      started_q <= 1'b0;
+    end else if (strobe_q) begin
+      depth_q   <= deskew_depth;
+      started_q <= started_q || deskew_read;
+    end
+  end
+
+  assign deskew_align = !started_q || deskew_depth != depth_q;
+  assign deskew_read  = &deskew_ready;
+
+  // Pair map and polarity
+  deskew_entry_t [NumPairs-1:0] lane_entry;
+
+  always_comb begin
+    for (int i = 0; i < NumPairs; i++) begin
+      lane_entry[i] = deskew_head[cfg_i.pair_map[i]];
+      if (cfg_i.polarity[i]) begin
+        lane_entry[i].soft_value = (lane_entry[i].soft_value == SoftW'(smin(SoftW))) ?
+            SoftW'(smax(SoftW)) : -lane_entry[i].soft_value;
+        lane_entry[i].dec = -lane_entry[i].dec;
+      end
+    end
+  end
+
+  // PCS outputs
+  logic [NumPairs-1:0][SoftW-1:0] rx_soft_q;
+  logic [NumPairs-1:0][DecW-1:0] rx_dec_q;
+  logic [NumPairs-1:0] rx_erasure_q;
+  logic rx_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_soft_q <= '0;
+      rx_dec_q <= '0;
+      rx_erasure_q <= '0;
+    end else if (strobe_q) begin
+      for (int i = 0; i < NumPairs; i++) begin
+        rx_soft_q[i] <= deskew_read ? lane_entry[i].soft_value : '0;
+        rx_dec_q[i] <= deskew_read ? lane_entry[i].dec : '0;
+        rx_erasure_q[i] <= deskew_read && lane_entry[i].erasure;
+      end
+    end
+  end
+
+  // Valid is a slot-0 pulse and clears again at the next edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+    end else begin
+      rx_valid_q <= strobe_q && deskew_read;
+    end
+  end
+
+  assign pcs_rx_soft_o = rx_soft_q;
+  assign pcs_rx_dec_o = rx_dec_q;
+  assign pcs_rx_erasure_o = rx_erasure_q;
+  assign pcs_rx_valid_o = rx_valid_q;
+
+endmodule
