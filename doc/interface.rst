@@ -159,7 +159,8 @@ Byte addresses, 32-bit registers, with ``PADDR[1:0]`` ignored. Writes honour
 ``PSTRB``. Reserved bits read as 0. A write to a read-only register completes
 without error and has no effect. An access to an unmapped address completes
 with ``PSLVERR`` and has no effect. ``PRDATA`` is 0 except in the access
-cycle of a read.
+cycle of a read. ``PSLVERR`` changes only in setup and access cycles and keeps
+its value while ``PSEL`` is low.
 
 .. list-table::
    :header-rows: 1

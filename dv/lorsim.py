@@ -5,6 +5,7 @@ import shutil
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
+import cocotb_tools.runner as runner_module
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[1]
@@ -65,6 +66,8 @@ def run(name, toplevel, test_module, sources=None, filelist=None, defines=None,
     # ccache keeps one-line RTL changes (mutants) to a short rebuild
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
+    # The runner's make parallelism is a module constant
+    runner_module.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("LOR_BUILD_JOBS", "4"))
     runner = get_runner("verilator")
     runner.build(
         sources=[str(s) for s in srcs],

@@ -382,3 +382,34 @@ async def random_traffic(dut):
         for _ in range(rng.randrange(3)):
             await bench.cycle(clip=int(rng.random() < 0.1))
     assert bench.cycle_count > 3000
+
+
+@cocotb.test()
+async def idle_bus_noise(dut):
+    """Address, data and strobes may change while PSEL is low, so they must not reach PSLVERR."""
+    bench = Bench(dut)
+    rng = random.Random(29)
+    await bench.reset()
+    unmapped = [0x002C, 0x0068, 0x00B8, 0x7FFC, 0x8000, 0xFFFC]
+    targets = sorted(MAPPED) + unmapped
+    for dp_ready in (0, 1):
+        bench.dp_ready = dp_ready
+        for _ in range(60):
+            addr = rng.choice(targets)
+            await bench.transfer(addr, rng.randrange(2), rng.getrandbits(32), rng.randrange(16))
+            held = bench.model.error
+
+            # Noise on every line but PSEL and PENABLE
+            for _ in range(rng.randrange(1, 5)):
+                noise = {"psel": 0, "penable": 0, "pwrite": rng.randrange(2),
+                         "paddr": rng.choice(unmapped + [rng.getrandbits(16)]),
+                         "pwdata": rng.getrandbits(32), "pstrb": rng.randrange(16)}
+                seen = await bench.cycle(noise)
+                assert seen["pslverr"] == held, (
+                    f"cycle {bench.cycle_count}: PSLVERR {seen['pslverr']} while idle, "
+                    f"held {held}")
+    await bench.idle(2)
+    assert bench.model.error == 0
+    for addr in RW_REGS:
+        seen, error = await bench.read(addr)
+        assert error == 0 and seen == bench.model.regs[addr]
