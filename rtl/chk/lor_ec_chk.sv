@@ -49,6 +49,7 @@ module lor_ec_chk
   // The accumulator is exact from its first restart on filled data, which is
   // at most seven cycles after reset.
   logic [2:0] age_q;
+  logic [2:0] age;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,6 +58,19 @@ module lor_ec_chk
       age_q <= age_q + 3'd1;
     end
   end
+
+  // Simulation starts from random state and Verilator may see a clock edge
+  // at time 0, before any reset edge, so nothing counts as aged until a reset
+  // has been seen. The initial value is simulation-only, like this module.
+  /* verilator lint_off PROCASSINIT */
+  logic seen_reset_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) seen_reset_q <= 1'b1;
+  end
+
+  assign age = seen_reset_q ? age_q : 3'd0;
 
   for (genvar p = 0; p < NumPairs; p++) begin : gen_pair_chk
     longint full_reg [EcLanes] [SlotsPerSym];
@@ -92,8 +106,8 @@ module lor_ec_chk
           end
 
           a_coef_write :
-          assert property (@(posedge clk_i) disable iff (!rst_ni)
-              age_q >= 3'd1 && hit_q |-> coef == wdata_q)
+          assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+              age >= 3'd1 && hit_q |-> coef == wdata_q)
           else
             $error(
                 "pair %0d tap %0d: register %0h after an update port write of %0h",
@@ -104,8 +118,8 @@ module lor_ec_chk
             );
 
           a_coef_hold :
-          assert property (@(posedge clk_i) disable iff (!rst_ni)
-              age_q >= 3'd1 && !hit_q |-> coef == coef_prev_q)
+          assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+              age >= 3'd1 && !hit_q |-> coef == coef_prev_q)
           else $error("pair %0d tap %0d: changed without an update port write", p, Tap);
         end else begin : gen_no_tap
           assign full_reg[lane][s] = 0;
@@ -146,7 +160,7 @@ module lor_ec_chk
       )) + longint'(gen_pair[p].u_core.gen_lane[lane].prod_low);
 
       a_lane_rows :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) age_q >= 3'd1 |-> row_value == prod_q)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q) age >= 3'd1 |-> row_value == prod_q)
       else $error("pair %0d lane %0d: product rows %0d, exact %0d", p, lane, row_value, prod_q);
     end
 
@@ -193,7 +207,7 @@ module lor_ec_chk
     end
 
     a_slot_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_exact >= smin(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q) slot_exact >= smin(
         SlotSumW
     ) && slot_exact <= smax(
         SlotSumW
@@ -201,23 +215,23 @@ module lor_ec_chk
     else $error("pair %0d: slot sum %0d outside %0d bits", p, slot_exact, SlotSumW);
 
     a_tree_mid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        age_q >= 3'd2 |-> mid_value == slot_delay_q[2])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+        age >= 3'd2 |-> mid_value == slot_delay_q[2])
     else $error("pair %0d: tree middle stage %0d, exact %0d", p, mid_value, slot_delay_q[2]);
 
     a_tree_last :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        age_q >= 3'd3 |-> last_value == slot_delay_q[3])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+        age >= 3'd3 |-> last_value == slot_delay_q[3])
     else $error("pair %0d: tree last stage %0d, exact %0d", p, last_value, slot_delay_q[3]);
 
     a_tree_sum :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        age_q >= 3'd4 |-> cpa_value == slot_delay_q[4])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+        age >= 3'd4 |-> cpa_value == slot_delay_q[4])
     else $error("pair %0d: slot sum %0d, exact %0d", p, cpa_value, slot_delay_q[4]);
 
     a_acc :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        age_q == 3'd7 |-> acc_value == window_delay_q[5])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+        age == 3'd7 |-> acc_value == window_delay_q[5])
     else $error("pair %0d: accumulator %0d, exact %0d", p, acc_value, window_delay_q[5]);
 
     // Estimate of window n, compared in window n + 4
@@ -233,7 +247,7 @@ module lor_ec_chk
     end
 
     a_estimate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) longint'($signed(
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q) longint'($signed(
         ec_rxf_est_s4_o[p]
     )) == sat_est(
         window_q[LatEst]
@@ -262,7 +276,7 @@ module lor_ec_chk
       end
 
       a_read :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) ec_lms_coef_o[p][lms_lane] == expected)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q) ec_lms_coef_o[p][lms_lane] == expected)
       else $error("pair %0d lms lane %0d: read port mismatch", p, lms_lane);
     end
   end
