@@ -1,0 +1,60 @@
+"""Top-level tests of lor_top, reduced size unless marked slow."""
+
+import os
+import sys
+import time
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+# The cocotb runner hands this process's sys.path to the simulator
+for path in (DV, DV / "model", DV / "tb", DV / "tests"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+import lorsim  # noqa: E402
+
+PYTHONPATH = os.pathsep.join(sys.path)
+
+
+def run_top(module, filelist, build, testcase=None, seed=12345, env=None):
+    extra = {"PYTHONPATH": PYTHONPATH,
+             "LOR_COVERAGE_DIR": str(lorsim.build_root() / build)}
+    extra.update(env or {})
+    start = time.monotonic()
+    try:
+        lorsim.run(build, "lor_top", module, filelist=filelist, testcase=testcase,
+                   seed=seed, extra_env=extra)
+    finally:
+        line = f"{module} {testcase or ''} {env or ''}: {time.monotonic() - start:.1f} s wall"
+        print(line)
+        with open(lorsim.build_root() / "top_wall_times.txt", "a") as log:
+            log.write(line + "\n")
+
+
+def test_scoreboard_self_check():
+    run_top("top_selfcheck", "lor_reduced.f", "top_reduced")
+
+
+def test_registers():
+    run_top("top_regs", "lor_reduced.f", "top_reduced")
+
+
+def test_resets():
+    run_top("top_resets", "lor_reduced.f", "top_reduced")
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3, 4])
+def test_random_closed_loop(seed):
+    run_top("top_random", "lor_reduced.f", "top_reduced", testcase="random_closed_loop",
+            env={"LOR_RANDOM_SEED": str(seed)})
+
+
+@pytest.mark.slow
+def test_full_100m_30k():
+    run_top("top_full", "lor_full.f", "top_full", testcase="bit_exact_100m")
+
+
+@pytest.mark.slow
+def test_full_10m_startup():
+    run_top("top_full", "lor_full.f", "top_full", testcase="startup_10m")
