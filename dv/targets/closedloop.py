@@ -1,0 +1,184 @@
+"""Closed loop of a DSP model, the channel and the PCS, shared by the target scripts."""
+
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from lorchan import Channel  # noqa: E402
+from lorfloat import FloatModel  # noqa: E402
+from lormodel import Config, RefModel  # noqa: E402
+from lormodel import config as regs  # noqa: E402
+
+PAIRS = 4
+AFE_LATENCY = 4
+STATE_NAMES = ("idle", "AGC", "echo", "FFE and timing", "NEXT", "DFE", "export", "data")
+EXPORT = 6
+DATA = 7
+DATA_MODE = 2
+
+# PAM-16 power at the slicer: 64^2 (15^2 + 13^2 + ... + 1^2) / 8
+PAM16_POWER = 64.0 ** 2 * 85.0
+
+
+@dataclass
+class Link:
+    """What one closed-loop run saw, indexed by window or by symbol index."""
+    entered: dict = field(default_factory=dict)
+    announce: int = None
+    phase: np.ndarray = None
+    pga: list = None
+    error: np.ndarray = None
+    qualify: np.ndarray = None
+    mode: np.ndarray = None
+    decision: np.ndarray = None
+    windows: int = 0
+    seconds: float = 0.0
+
+
+def parse_writes(text):
+    """Register writes given as ADDR=VALUE,ADDR=VALUE (hex or decimal)."""
+    writes = []
+    for item in filter(None, (text or "").split(",")):
+        addr, value = item.split("=")
+        writes.append((int(addr, 0), int(value, 0)))
+    return writes
+
+
+def make_config(writes=()):
+    cfg = Config()
+    for addr, value in writes:
+        cfg.write(addr, value)
+    cfg.write(regs.CTRL, cfg.read(regs.CTRL) | 1)
+    return cfg
+
+
+def make_model(kind, cfg, reduced=False):
+    if kind == "fixed":
+        return RefModel(cfg, reduced=reduced)
+    return FloatModel(cfg, reduced=reduced)
+
+
+def _streams(model, out, kind, T):
+    """Error, qualify, slicer mode and decision of index T - 9."""
+    if kind == "fixed":
+        debug = out.debug
+        return debug["e"], debug["qualify"], debug["mode"], debug["dec"]
+    n = T - 9
+    return model.e[n], model.qualify[n], model.mode[n], model.dec[n]
+
+
+def _field(out, name, kind):
+    return getattr(out, name) if kind == "fixed" else out[name]
+
+
+def run_link(model, kind, channel, windows, data_windows=None, progress=None):
+    """Step from reset for `windows` windows, or until `data_windows` after the switch."""
+    link = Link(phase=np.zeros(windows, dtype=np.int64),
+                error=np.zeros((PAIRS, windows)), qualify=np.zeros((PAIRS, windows), dtype=bool),
+                mode=np.zeros((PAIRS, windows), dtype=np.int64),
+                decision=np.zeros((PAIRS, windows), dtype=np.int64))
+    codes = {}
+    tx_mode = 0
+    announce = None
+    start = time.time()
+    for T in range(windows):
+        tx = channel.our_tx(T, tx_mode)
+        pga, phase = codes.pop(T, ([32] * PAIRS, 0))
+        adc = channel.adc(T, pga, phase)
+        out = model.step(adc, tx, data_start=int(T == announce))
+
+        state = _field(out, "seq_state", kind)
+        link.entered.setdefault(state, T)
+        codes[T + AFE_LATENCY] = (_field(out, "pga", kind), _field(out, "phase_code", kind))
+        tx_mode = _field(out, "tx_mode", kind)
+        link.phase[T] = _field(out, "phase_code", kind)
+        link.pga = _field(out, "pga", kind)
+        if T >= 9:
+            error, qualify, mode, decision = _streams(model, out, kind, T)
+            link.error[:, T - 9] = error
+            link.qualify[:, T - 9] = qualify
+            link.mode[:, T - 9] = mode
+            link.decision[:, T - 9] = decision
+
+        # The PCS answers export ready with the partner's data announcement
+        if state == EXPORT and announce is None:
+            skew = model.cfg.settings().skew
+            announce = channel.partner.announce(model.export_dfe(), skew)
+            link.announce = announce
+        if progress and T % progress == progress - 1:
+            print(f"  window {T + 1}: state {STATE_NAMES[state]}, "
+                  f"{time.time() - start:.0f} s", flush=True)
+        if data_windows is not None and DATA in link.entered \
+                and T >= link.entered[DATA] + data_windows:
+            break
+    link.windows = T + 1
+    link.seconds = time.time() - start
+    link.phase = link.phase[:link.windows]
+    for name in ("error", "qualify", "mode", "decision"):
+        setattr(link, name, getattr(link, name)[:, :link.windows])
+    return link
+
+
+def phase_mse(link, span=2_000):
+    """Mean squared error per pair, in dB of soft units squared, over the last
+    `span` indices of every state the run passed through."""
+    report = []
+    entered = sorted(link.entered.items(), key=lambda item: item[1])
+    for (state, first), following in zip(entered, entered[1:] + [(None, link.windows)]):
+        last = following[1] - 9
+        if last - first < 16:
+            continue
+        error = link.error[:, max(first, last - span):last]
+        report.append((state, 10 * np.log10(np.mean(error ** 2, axis=1) + 1e-12)))
+    return report
+
+
+def slicer_snr(link, settle, span):
+    """Data-mode slicer SNR per pair over `span` indices after `settle` data windows."""
+    first = link.entered[DATA] + settle
+    last = min(first + span, link.windows - 9)
+    snr = []
+    for pair in range(PAIRS):
+        index = np.arange(first, last)
+        keep = index[(link.mode[pair, index] == DATA_MODE) & link.qualify[pair, index]]
+        if keep.size < span // 2:
+            snr.append(float("nan"))
+            continue
+        power = np.mean(link.error[pair, keep] ** 2)
+        snr.append(10 * np.log10(PAM16_POWER / power))
+    return np.array(snr)
+
+
+def symbol_errors(link, channel, count, skip=24):
+    """Data-mode symbol error rate per pair against the partner's levels.
+
+    Index n is compared with the partner symbol whose main cursor fell in ADC
+    word n - 2. The best of the offsets -2 .. 2 is taken, so a receiver that
+    settled one symbol off is still scored, and the offset is returned too.
+    """
+    rates, offsets = [], []
+    for pair in range(PAIRS):
+        data = np.flatnonzero(link.mode[pair] == DATA_MODE)
+        index = data[skip:skip + count]
+        if index.size < count:
+            rates.append(1.0)
+            offsets.append(None)
+            continue
+        symbols = np.array([channel.cursor_symbol(n - 2, pair) for n in index])
+        best = (2.0, None)
+        for offset in range(-2, 3):
+            sent = channel.partner.levels[pair, symbols + offset]
+            rate = float(np.mean(link.decision[pair, index] != sent))
+            best = min(best, (rate, offset), key=lambda item: item[0])
+        rates.append(best[0])
+        offsets.append(best[1])
+    return np.array(rates), offsets
+
+
+def new_channel(length_m, seed, ppm=0.0, skew_percent=1.5):
+    return Channel(length_m=length_m, seed=seed, ppm=ppm, skew_percent=skew_percent)
