@@ -10,7 +10,7 @@ CHECKER_F := rtl/lor_chk.f
 WAIVERS := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --top-module lor_top $(WAIVERS)
 
-.PHONY: all lint test test-full elab synth targets formal mutants coverage clean
+.PHONY: all lint test test-full elab synth targets formal mutants mutants-top coverage clean
 
 all: lint elab test
 
@@ -47,8 +47,16 @@ targets:
 formal:
 	scripts/formal.sh $(BUILD)/formal
 
+# Rows caught by unit benches run in CI, rows caught by the top-level tests
+# take about half an hour each and run with mutants-top
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --test-prefix dv/unit --jobs 4
+
+mutants-top:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants-top --test-prefix dv/tests --jobs 2 --timeout 2400
+
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage
 
 clean:
 	rm -rf $(BUILD)

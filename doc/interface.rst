@@ -42,7 +42,8 @@ Ports
      - out
      - 10
      - Sampling phase, 1/1024 UI, applied to the word sampled four windows
-       later
+       later. A larger code samples later, and the AFE takes a wrap of the
+       code the short way round
    * - ``afe_role_master_o``
      - out
      - 1
@@ -63,7 +64,8 @@ Ports
    * - ``pcs_rx_erasure_o``
      - out
      - 4
-     - Erasure flag per logical lane
+     - Erasure flag per logical lane, set on the placeholder of a symbol lost
+       in a backward wrap. Wraps are not built yet, so it is always 0
    * - ``pcs_rx_valid_o``
      - out
      - 1
@@ -120,7 +122,8 @@ Ports
    * - ``irq_o``
      - out
      - 1
-     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)`` registered, so it
+       follows a change of either register by one cycle
 
 Multi-pair ports are packed vectors with pair (or lane) 0 in the least
 significant bits.
@@ -141,7 +144,9 @@ answered with ``PSLVERR`` until the datapath reports reset done
 released, so an access that starts in the first cycle after ``rst_n`` rises
 waits and then completes normally. The datapath comes out of soft reset two
 cycles after ``CTRL.SOFT_RESET`` is cleared. Its first strobe is in its third
-cycle out of reset, and the word sampled there is word 0.
+cycle out of reset, five cycles after the cycle in which the clearing write
+completes, and the word sampled there is word 0. Setting the bit idles the
+outputs from the third cycle after the write completes.
 
 Register writes and the datapath
 --------------------------------

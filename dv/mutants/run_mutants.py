@@ -23,7 +23,7 @@ REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 
 
-def load_rows(ids, units):
+def load_rows(ids, units, test_prefix=None):
     with open(TABLE, newline="") as handle:
         lines = [line for line in handle if not line.startswith("#")]
     # The old and new texts are raw SystemVerilog, so no field is ever quoted
@@ -32,6 +32,8 @@ def load_rows(ids, units):
         rows = [r for r in rows if r["id"] in ids]
     if units:
         rows = [r for r in rows if any(Path(r["file"]).stem.startswith(u) for u in units)]
+    if test_prefix:
+        rows = [r for r in rows if r["test"].startswith(test_prefix)]
     return rows
 
 
@@ -157,6 +159,7 @@ def main():
     parser.add_argument("--build", default=str(REPO / "build" / "mutants"))
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--units", nargs="*")
+    parser.add_argument("--test-prefix", help="only rows whose test path starts with this")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--no-baseline", action="store_true",
@@ -164,7 +167,7 @@ def main():
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
-    rows = load_rows(args.ids, args.units)
+    rows = load_rows(args.ids, args.units, args.test_prefix)
     if not rows:
         print("mutants: no rows selected")
         return 1
