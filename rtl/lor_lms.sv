@@ -60,17 +60,6 @@ module lor_lms
     end
   end
 
-  // Group controls of the operation in stage 2
-  group_ctrl_t [NumGroups-1:0] group_ctrl_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_ctrl_q <= '0;
-    end else begin
-      group_ctrl_q <= seq_lms_group_i;
-    end
-  end
-
   // Lane read side, also watched by the bound checker
   logic [LmsMulLanes-1:0][TxW-1:0] lane_regressor;
   logic [LmsMulLanes-1:0][CoefW-1:0] lane_coef;
@@ -102,14 +91,33 @@ module lor_lms
     logic negate_s2;
     coef_group_e group_s2;
     coef_group_e group_s3;
+    logic [MuW-1:0] mu_s2;
+    logic [LeakW-1:0] leak_s2;
 
     assign read_main_tap = Table[round_pos].main_tap;
     assign read_pre_tap = Table[round_pos].pre_tap;
     assign lane_group[lane] = Table[round_pos].group;
-    assign negate_s2 = Table[round_pos_q[1]].ffe;
-    assign group_s2 = Table[round_pos_q[1]].group;
-    assign group_s3 = Table[round_pos_q[2]].group;
     assign lane_ffe_out[lane] = Table[round_pos_q[3]].ffe;
+
+    // Stage 2 and 3 controls
+    // Every lane keeps its own copy. Synthesis would otherwise merge the equal
+    // copies into one register that drives thousands of unbuffered loads.
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        negate_s2 <= Table[0].ffe;
+        group_s2 <= Table[0].group;
+        group_s3 <= Table[0].group;
+        mu_s2 <= '0;
+        leak_s2 <= '0;
+      end else begin
+        negate_s2 <= Table[round_pos].ffe;
+        group_s2 <= lane_group[lane];
+        group_s3 <= group_s2;
+        mu_s2 <= seq_lms_group_i[lane_group[lane]].mu;
+        leak_s2 <= seq_lms_group_i[lane_group[lane]].leak;
+      end
+    end
 
     // Regressor candidates
     logic [TapsPerLmsLane-1:0][TxW-1:0] candidate;
@@ -154,8 +162,8 @@ module lor_lms
         .coef_i(lane_coef[lane]),
         .update_i(lane_update[lane]),
         .negate_i(negate_s2),
-        .mu_i(group_ctrl_q[group_s2].mu),
-        .leak_i(group_ctrl_q[group_s2].leak),
+        .mu_i(mu_s2),
+        .leak_i(leak_s2),
         .group_i(group_s3),
         .coef_o(lane_coef_out[lane]),
         .wen_o(lane_wen[lane])
@@ -168,8 +176,21 @@ module lor_lms
 
     logic [PairIdxW-1:0] read_pair;
     logic [TapsPerLmsLane-1:0] candidate;
+    logic [MuW-1:0] mu_s2;
+    logic [LeakW-1:0] leak_s2;
 
     assign read_pair = Table[round_pos].pair;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mu_s2   <= '0;
+        leak_s2 <= '0;
+      end else begin
+        mu_s2   <= seq_lms_group_i[GrpDfe].mu;
+        leak_s2 <= seq_lms_group_i[GrpDfe].leak;
+      end
+    end
 
     for (genvar r = 0; r < TapsPerLmsLane; r++) begin : g_candidate
       localparam int unsigned SourcePair = 32'(Table[r].pair);
@@ -190,8 +211,8 @@ module lor_lms
         .sign_i(dfe_sign[lane]),
         .coef_i(dfe_coef[lane]),
         .update_i(dfe_update[lane]),
-        .mu_i(group_ctrl_q[GrpDfe].mu),
-        .leak_i(group_ctrl_q[GrpDfe].leak),
+        .mu_i(mu_s2),
+        .leak_i(leak_s2),
         .coef_o(lms_slc_coef_o[lane]),
         .wen_o(lms_slc_wen_o[lane])
     );

@@ -53,6 +53,8 @@ module lor_lms_lane
   logic [ProdW-1:0] prod_carry_q;
   logic [CoefW-1:0] coef_q;
 
+  // Kept per lane, because a merged flag would drive many lanes unbuffered
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_q <= 1'b0;

@@ -96,6 +96,8 @@ module lor_lms_update
   logic signed [ProdW-1:0] rounded_q;
   logic signed [CoefW-1:0] kept_q;
 
+  // Kept per lane, because a merged flag would drive many lanes unbuffered
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_q <= 1'b0;
