@@ -30,9 +30,9 @@ abc_script="strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-
 abc_script+=";buffer,-N,16;upsize,-D,$abc_target_ps;dnsize,-D,$abc_target_ps;stime,-p"
 dont_use='-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*'
 
-sources=(rtl/lor_pkg.sv rtl/lor_booth_mul.sv)
-sources+=($(cd "$repo" && ls rtl/lor_canc_*.sv))
-[[ " ${sources[*]} " == *" rtl/$unit.sv "* ]] || sources+=("rtl/$unit.sv")
+# Every design file is read and --top picks the unit, so submodules of any
+# unit are found without a list per unit
+sources=($(cd "$repo" && grep -v '^[+/-]' rtl/lor_full.f))
 
 cat >"$out/synth.ys" <<YS
 read_slang ${SYN_DEFINES:-} --top $unit $(for s in "${sources[@]}"; do printf '%s ' "$repo/$s"; done)
