@@ -21,6 +21,17 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+
+
+def load_waivers():
+    """Equivalent survivors, at most two, each with its reason."""
+    with open(WAIVERS, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    rows = list(csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE))
+    if len(rows) > 2:
+        raise SystemExit("mutants: more than two waivers")
+    return {row["id"]: row["reason"] for row in rows}
 
 
 def load_rows(ids, units, test_prefix=None):
@@ -204,7 +215,12 @@ def main():
 
     killed = sum(1 for v in outcome.values() if v == "killed")
     print(f"mutants: {killed} killed of {len(outcome)}")
-    bad = [k for k in sorted(outcome) if outcome[k] != "killed"]
+    waived = load_waivers()
+    for key in sorted(outcome):
+        if outcome[key] == "survived" and key in waived:
+            print(f"{key} waived: {waived[key]}")
+    bad = [k for k in sorted(outcome)
+           if outcome[k] != "killed" and not (outcome[k] == "survived" and k in waived)]
     if bad:
         print("mutants not killed: " + ", ".join(f"{k} ({outcome[k]})" for k in bad))
         return 1
