@@ -47,8 +47,7 @@ targets:
 formal:
 	scripts/formal.sh $(BUILD)/formal
 
-# Rows caught by unit benches run in CI, rows caught by the top-level tests
-# take about half an hour each and run with mutants-top
+# Rows caught by unit benches, then rows that only the top-level tests catch
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --test-prefix dv/unit --jobs 4
 
