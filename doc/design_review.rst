@@ -36,8 +36,8 @@ repository yet.
      - In data mode the slicer rebuilds the channel-input symbols from the
        frozen DFE taps and the unreduced decisions, and the timing and gain
        loops use those.
-     - Slicer unit bench (rebuild against a precoder model); jitter target
-       on the model
+     - Slicer unit bench (rebuild against a precoder model). The jitter
+       target on the model runs but is missed (README known issues)
    * - DR-3
      - A 12-bit tail tap within 25 LSB of its optimum gets an update that
        rounds to zero at the coefficient LSB, so the taps stall and the tail
@@ -47,7 +47,8 @@ repository yet.
      - Every adapted register holds 8 guard bits below its stated width,
        the lanes read the stated bits, and the leak rounds toward zero and
        stops while its group is frozen.
-     - LMS unit bench (update and leak rounding); SNR target on the model
+     - LMS unit bench (update and leak rounding). The SNR target on the
+       model runs but is missed (README known issues)
    * - DR-4
      - Pair D leads pair A by 12 symbols. A single switch instant slices 12
        PAM-16 symbols of one pair as PAM-2, and an erasure marked at one
@@ -73,7 +74,9 @@ repository yet.
      - High
      - Every group keeps adapting decision-directed after its start. The
        specification budgets each phase, 328,256 symbols in all.
-     - Start-up target on the model (``make targets``)
+     - Start-up target on the model (``make targets``), which reaches the
+       data state in time but is missed because the link does not work
+       (README known issues)
    * - DR-7
      - A full-size closed-loop start-up in Verilator takes minutes and about
        twenty mutants each need a full top-level rebuild, so CI overruns.
@@ -81,7 +84,7 @@ repository yet.
      - Reduced-size top-level CI with one full-size run, short programmed
        durations, unit benches for lor_ec, lor_lms and lor_slicer, and
        ccache for mutant rebuilds.
-     - CI wall time per target in the README
+     - CI wall time per step in the README
    * - DR-8
      - A forward wrap and then a backward wrap. A zero inserted ahead of the
        slicer lengthens the path by one symbol for good, so every canceller
@@ -138,7 +141,8 @@ repository yet.
      - Timing comes from one reference pair (``CTRL.REF_PAIR``) and only that
        pair's first precursor is pinned, so the other FFEs absorb the
        fractional skew.
-     - Not written yet (half-symbol skew run on the model)
+     - Not written yet (half-symbol skew run). The 100 m model runs show the
+       non-reference pairs still losing margin to a fractional offset
    * - R2-2
      - Pair A is programmed for 12 symbols of skew. A backward wrap leaves
        its FIFO one entry over, nothing drains it, and a second backward wrap
