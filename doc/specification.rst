@@ -362,6 +362,8 @@ AGC
   the end of each block of 256 windows, counted from entry into the state, the
   PGA code steps down by one (not below 0) when ``m >= AGC.HIGH``, up by one
   (not above 63) when ``m < AGC.LOW``, and ``m`` clears. The code resets to 32.
+  When both thresholds are met (``LOW > HIGH``) the step down wins. Leaving
+  the AGC state clears the block counter and ``m``.
 
 Digital gain
   ``G[T+1] = clamp(G[T] - ((e v) >> GAIN_SHIFT), 0, 2^24 - 1)`` with
@@ -374,7 +376,8 @@ Baseline wander
   and ``w = sat(W >> 4, 27)``.
 
 Clip counter
-  Counts clipped words per pair, saturating at 65535.
+  Counts clipped words per pair in every state, saturating at 65535. The
+  clip block also runs in every state.
 
 Sequencer
 ---------
@@ -484,7 +487,12 @@ delays them by ``d_p`` windows (``SKEW``, 0 to 12). The four FIFOs are read
 together once every one holds its programmed depth, and ``pcs_rx_valid_o`` is
 asserted from window ``11 + max(d_p)`` on. Logical lane ``i`` then takes
 physical pair ``PAIR_MAP.LANE_i`` and, when ``PAIR_MAP.POL_i`` is set, negates
-soft value and decision (the soft value saturates at 8191).
+soft value and decision (the soft value saturates at 8191, the decision needs
+no saturation). The output held in window ``T`` uses the pair map, polarity
+and ``SKEW`` held in window ``T - 1``. Before the first read, and whenever the
+clamped ``SKEW`` of a pair changes, each pair realigns to its newest
+``d_p + 1`` entries, so a change takes effect at once and symbols may repeat
+or be skipped at that point.
 
 .. _master-role:
 
