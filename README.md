@@ -88,9 +88,10 @@ The test command is `make test`, which CI runs through `.ci/run` together with
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. One run on this machine,
-with other builds sharing it, gave lint at 87 s, elab at 242 s and the tests
-at 939 s (170 pytest entries). The mutants and the proofs follow, so a whole
-run takes over 30 minutes (see the known issues).
+with other builds sharing it, gave lint at 87 s, elab at 242 s, the tests at
+939 s (170 pytest entries) and the unit-bench mutants at 1,374 s, with both
+proofs done by then. That run did not yet include the top-level mutant rows,
+which took about 20 minutes on their own (see the known issues).
 
 ## Measured results
 
