@@ -155,4 +155,6 @@ and accumulator.
 | `make synth` on the whole design did not finish in this landing | The hierarchical flow maps every Booth instance separately and was still running, so the area target is judged only by the sum of unit syntheses above |
 | Coverage is not in CI and has no top-level figure | `make coverage` rebuilds every bench with coverage and took over an hour under load. On the unit benches alone it gave 99.6% of lines and 98.5% of branches after 10 exclusions with reasons (86.4% and 84.7% before them), against the 90% target |
 | `make pnr` not run | The release flow is not reached in this landing |
+| The two canceller checkers share about 120 lines, and the FFE lanes and the slicer's rebuild lanes repeat one three-slot Booth lane with carry-save accumulation | Found by a duplicate scan at the end of this landing, not yet folded into shared modules because the mutant table points at lines in these files |
+| The reference model keeps shifting the decision history in data mode, where the specification and the RTL hold it | Not visible at any port, because the DFE is frozen from export on |
 | CI takes longer than its 30-minute aim | The mutant rows each rebuild a bench, the top-level rows need a clean run of every top-level test first, and the LMS visit proof alone takes up to 14 minutes |
