@@ -87,11 +87,12 @@ The test command is `make test`, which CI runs through `.ci/run` together with
 
 ## CI wall time
 
-`.ci/run` prints the time at which each step ends. One run on this machine,
-with other builds sharing it, gave lint at 87 s, elab at 242 s, the tests at
-939 s (170 pytest entries) and the unit-bench mutants at 1,374 s, with both
-proofs done by then. That run did not yet include the top-level mutant rows,
-which took about 20 minutes on their own (see the known issues).
+`.ci/run` prints the time at which each step ends. The last full run on this
+machine, with a synthesis job sharing it, gave lint at 128 s, elab at 274 s,
+the tests at 1,049 s (170 pytest entries), the unit-bench mutants at 1,416 s
+and the top-level mutant rows at 2,457 s, with both proofs done by then (LMS
+visit 614 s, deskew 360 s). The whole run took 41 minutes (see the known
+issues).
 
 ## Measured results
 
