@@ -7,6 +7,8 @@ defines=()
 if grep -q '^+define+LOR_REDUCED' "$filelist"; then
   defines=(-DLOR_REDUCED)
 fi
+# The reduced list only adds a define to the full list, so the sources always
+# come from the full list and the given list selects the defines
 sources=$(grep -v '^[+/-]' rtl/lor_full.f | tr '\n' ' ')
 yosys -q -l "$log" -p "
   read_slang ${defines[*]} --top lor_top $sources
