@@ -17,6 +17,10 @@ All values are two's complement integers. We write
 
 * ``rnd(v, s)`` for ``(v + 2^(s-1)) >> s`` when ``s >= 1`` and ``v`` when
   ``s = 0``, where ``>>`` is an arithmetic shift (floor). Halves round up.
+* ``rs(v, s)`` for ``(v + 2^(s-1) - [v < 0]) >> s`` when ``s >= 1`` and
+  ``v`` when ``s = 0``, where ``[v < 0]`` is 1 for a negative ``v``. Halves
+  round away from zero, so the rounding has no bias (``rs(-6, 2) = -2``,
+  ``rs(-5, 2) = -1``, ``rs(6, 2) = 2``).
 * ``sat(v, w)`` for ``v`` clamped to ``[-2^(w-1), 2^(w-1) - 1]``.
 * ``tz(v, s)`` for the shift toward zero: ``v >> s`` for ``v >= 0`` and
   ``-((-v) >> s)`` for ``v < 0``.
@@ -94,9 +98,11 @@ window in which each value is held.
      - ``T``
      - The AFE applies them to ``adc(T + 4)``
 
-ADC word to decision is 9 symbols and ADC word to PCS output is 11 to 23
-symbols, so the timing loop delay stays under the 20-symbol limit of the
-architecture.
+Index ``n`` is decided in window ``n + 9``, and its cursor is ADC word
+``n - 4`` (the FFE main tap). A phase step that the timing loop takes from
+that decision reaches the ADC word 18 symbols after the cursor word, which
+is under the 20-symbol limit of the architecture. The cursor word to PCS
+output is 15 to 27 symbols.
 
 Numeric formats
 ---------------
@@ -118,7 +124,7 @@ Numeric formats
      - stated LSB = 1 EST per TX LSB, EST = 2^-15 ADC LSB
    * - Echo tail coefficient (taps 32 to 223), register
      - 12 + 8 guard
-     - stated LSB = 2^4 EST per TX LSB (``k = 4``)
+     - stated LSB = 2^2 EST per TX LSB (``k = 2``)
    * - NEXT coefficient, register
      - 14 + 8 guard
      - stated LSB = 2^2 EST per TX LSB
@@ -126,21 +132,24 @@ Numeric formats
      - 27
      - 1 EST
    * - FFE input ``xf``
-     - 10
-     - 1 ADC LSB at unity gain
+     - 13
+     - 1/8 ADC LSB at unity gain
    * - FFE coefficient, register
      - 14 + 8 guard
      - stated LSB = 2^-12
    * - FFE output, soft value ``s``
      - 14
-     - 1/8 FFE input LSB (one soft unit)
+     - 1 FFE input LSB, 1/8 ADC LSB at unity gain (one soft unit)
    * - DFE coefficient, register
      - 12 + 8 guard
      - stated LSB = 1 soft unit
    * - Error ``e``
      - 14
      - 1 soft unit
-   * - Digital gain ``g``
+   * - Digital gain at the junction ``gf``
+     - 20 unsigned
+     - 2^-12
+   * - Digital gain ``g`` (status, normalization)
      - 16 unsigned
      - 2^-8
    * - Phase code
@@ -160,10 +169,10 @@ last slot of lane 74 unused. A NEXT canceller has 16 lanes.
 
 The echo estimate of pair ``p`` is the exact sum
 
-``E = sum_{j<32} h_j t_p(n-j) + 2^4 sum_{32<=j<224} h_j t_p(n-j)``
+``E = sum_{j<32} h_j t_p(n-j) + 2^2 sum_{32<=j<224} h_j t_p(n-j)``
 
 where ``h_j`` is the stated coefficient, and ``ec_p(n) = sat(E, 27)``. Lane 10
-holds two head taps and one tail tap. The exact sum fits 34 bits, and no
+holds two head taps and one tail tap. The exact sum fits 33 bits, and no
 intermediate sum may wrap.
 
 NEXT canceller ``c = 3 p + i`` (``i = 0, 1, 2``) cancels in receive pair ``p``
@@ -172,8 +181,9 @@ ascending order (for pair 1 these are 0, 2 and 3). Its estimate is
 ``nx_c(n) = sat(2^2 sum_{j<48} m_j t_a(n-j), 27)``.
 
 The transmit delay line of each pair is held once in ``lor_afe_if`` with
-``224 + 11 = 235`` ages, because the LMS engine reads tap ``j``'s regressor at
-age ``j + 11``.
+``224 + 13 = 237`` ages, because the LMS engine reads tap ``j``'s regressor at
+age ``j + 13``. The 13 is the error latency of 9 windows plus the FFE main tap
+``M = 4``, since the error of index ``n`` belongs to ADC word ``n - M``.
 
 Summing junction and digital gain
 ---------------------------------
@@ -185,21 +195,33 @@ For pair ``p``, with the BLW estimate ``w_p`` in EST:
 which is exact in 30 bits. Then ``r4 = rnd(r, 11)`` (19 bits, four fractional
 ADC bits) and
 
-``xf(n) = sat(rnd(r4 * g_p, 12), 10)``.
+``xf(n) = sat(rnd(r4 * gf_p, 13), 13)``.
 
-At ``g = 256`` (1.0) one FFE input LSB is one ADC LSB.
+At unity gain (``gf = 4096``) one FFE input LSB is 1/8 ADC LSB. The three
+fraction bits and the 12 fraction bits of ``gf`` are there because a 1 m cable
+needs a gain near 0.16. With one ADC LSB per input LSB the rounding would
+cost 7 dB of slicer SNR there, and with 8 fraction bits one gain step would
+be more than 2 % of the signal.
 
 FFE
 ---
 
 ``y(n) = sum_{k=0}^{15} f_k xf(n - k)`` with stated coefficients ``f_k``, exact
-in 28 bits, and ``s(n) = sat(rnd(y, 9), 14)``.
+in 31 bits, and ``s(n) = sat(rnd(y, 12), 14)``.
 
-Tap 2 is the main tap and is fixed at 4096 (1.0). Tap 1 is the first
-precursor. On the timing reference pair (``CTRL.REF_PAIR``) tap 1 is pinned at
-zero, so the sampling phase is set by the timing loop alone on that pair. On
-the other three pairs tap 1 adapts, so their FFEs can absorb a fractional
-skew between pairs. Fixed and pinned taps are never changed by the LMS engine.
+Tap ``M = 4`` is the main tap and is fixed at 4096 (1.0), so the decision of
+index ``n`` is taken on ADC word ``n - 4``. Tap 3 is the first precursor. On
+the timing reference pair (``CTRL.REF_PAIR``) tap 3 is pinned at zero, so the
+sampling phase is set by the timing loop alone on that pair. On the other three
+pairs tap 3 adapts, so their FFEs can absorb a fractional skew between pairs.
+With four precursor taps a pair that is sampled half a symbol late still
+reaches the target, which two would not allow. Fixed and pinned taps are never
+changed by the LMS engine.
+
+The RTL takes ``M`` from ``FfeMainTap`` in ``lor_pkg`` and the precursor from
+``FfeMainTap - 1``, so ``M`` can be moved (from 1 to 15) by that one constant.
+The regressor age of the cancellers and the transmit line depth follow from it,
+while the latency table does not change.
 
 Slicer
 ------
@@ -280,11 +302,11 @@ shifts and ``c`` the full register:
      - Regressor
      - New register
    * - Echo tap ``j`` of pair ``p``
-     - ``t_p(T - 11 - j)``
-     - ``c + rnd(e t, mu) - L(c)``
+     - ``t_p(T - 13 - j)``
+     - ``c + rnd(e t, mu_p) - L(c)``
    * - NEXT tap ``j``, victim ``p``, aggressor ``a``
-     - ``t_a(T - 11 - j)``
-     - ``c + rnd(e t, mu) - L(c)``
+     - ``t_a(T - 13 - j)``
+     - ``c + rnd(e t, mu_p) - L(c)``
    * - FFE tap ``k`` of pair ``p``
      - ``xf_p(T - 9 - k)``
      - ``c - rnd(e xf, mu) - L(c)``
@@ -295,6 +317,23 @@ shifts and ``c`` the full register:
 ``L(c) = tz(c, lambda)`` when ``lambda > 0`` and 0 when ``lambda = 0``. The
 result is saturated to the register width (stated width plus 8). The echo head
 and tail are separate groups with their own ``mu`` and ``lambda``.
+
+The DFE regressor is entry ``k`` of the decision history as the slicer holds
+it for index ``T - 9``. That equals ``a_p(T - 9 - k)`` while every index in
+between was sliced in training. After data mode the history is held, so a DFE
+that adapts again after a retrain uses the held entries.
+
+The canceller steps are normalized by the digital gain of the victim pair
+``p``, the pair whose error the update uses. With ``g_p`` the gain held in the
+read window, ``x_p = msb(g_p) - 8`` where ``msb`` is the index of the leading
+one (``x_p = -8`` for ``g_p = 0``), and
+
+``mu_p = min(max(mu + x_p, 0), 31)``.
+
+At unity gain (``g = 256``) ``mu_p`` equals ``mu``, and a gain of 700 gives
+``mu + 1``. We do this because the canceller sees its own error through the
+gain, so without it a high-gain pair would adapt its echo and NEXT taps much
+faster than a low-gain one. The FFE and DFE use ``mu`` as programmed.
 
 Slot table
 ~~~~~~~~~~
@@ -327,30 +366,216 @@ The owning unit presents, for every engine lane it serves, the full register of
 the tap that the lane handles in the current cycle, sign-extended to 26 bits.
 A lane position that holds no tap (echo lane 74 slot 2) reads 0 and ignores
 writes. The engine decides an update from the group enable, ``mu``,
-``lambda``, ``Q`` and ``CTRL.REF_PAIR`` held in the read window ``T``, and
-makes no update in cycles outside a window.
+``lambda``, ``Q``, the gain ``g_p`` and ``CTRL.REF_PAIR`` held in the read
+window ``T``, and makes no update in cycles outside a window.
 The engine returns one write word and a write enable per lane three cycles
 later, which is the same slot one window later. The owner writes the tap that
 it presented three cycles before, so the write lands at the edge ending slot
 ``s`` of window ``T + 1`` and the lane reads the new value from window
 ``T + 2``.
 
+Restart clear
+~~~~~~~~~~~~~
+
+A start-up restart clears every coefficient through the normal write-back, so
+the owners need no clear input. The sequencer marks the restart in one window
+``W``, the first window of the AGC state after the restart. The clear round is
+the four windows ``R`` to ``R + 3``, where ``R`` is the first window after
+``W`` with ``R mod 4 = 0``. In window ``T`` of the clear round every tap of
+round phase ``T mod 4`` has its write-back replaced by 0, whatever its group
+enable, ``Q`` and step. The writes land at the usual edge, so every
+coefficient reads 0 from window ``R + 5`` on. The FFE main tap and the
+pinned precursor of the reference pair are not written. A coefficient window
+write still owns its slot during the clear round (see :ref:`coef-window`).
+
+.. _coef-window:
+
+Coefficient window
+------------------
+
+Software reads and writes every adapted coefficient through one word per tap
+at APB addresses 0x8000 to 0xFFFC. ``lor_csr`` forwards each access to
+``lor_lms`` as a request, and the engine serves it in the tap's own update
+slot: a read takes the word the lane reads there, and a write replaces the
+write-back of that slot. The window therefore needs no second port on any
+coefficient register and can never race the engine.
+
+Addresses
+~~~~~~~~~
+
+The request carries the word index ``PADDR[14:2]``, so 0x8000 is index 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Byte address
+     - Valid taps
+   * - Echo, physical pair ``p``, tap ``j``
+     - ``0x8000 + 0x400 p + 4 j``
+     - ``j < 224`` (32 reduced)
+   * - NEXT canceller ``c``, tap ``j``
+     - ``0x9000 + 0x100 c + 4 j``
+     - ``c < 12``, ``j < 48`` (12 reduced)
+   * - FFE, physical pair ``p``, tap ``k``
+     - ``0xA000 + 0x40 p + 4 k``
+     - ``k < 16``
+   * - DFE, logical lane ``i``, tap ``k``
+     - ``0xA100 + 0x80 i + 4 (k - 1)``
+     - ``1 <= k <= 24``
+
+The DFE block is addressed by logical lane, because the exported taps go to the
+link partner per lane. Lane ``i`` reaches the taps of physical pair
+``PAIR_MAP.LANE_i`` as held in the request cycle. Polarity does not change a
+DFE tap. Every other address in the window is unmapped.
+
+A word is the full register, stated width plus 8 guard bits, sign-extended to
+32 bits. A write stores the low ``w + 8`` bits of ``PWDATA`` for a block of
+stated width ``w`` and ignores the rest. For example, writing 0x00080000 to an
+echo tail tap stores the 20-bit value 0x80000, which reads back as 0xFFF80000.
+
+Handshake
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``csr_lms_coef_req.req``
+     - to ``lor_lms``
+     - Request, held with its fields up to the cycle of ``done``
+   * - ``csr_lms_coef_req.write``
+     - to ``lor_lms``
+     - 1 for a write
+   * - ``csr_lms_coef_req.index``
+     - to ``lor_lms``
+     - Word index ``PADDR[14:2]``
+   * - ``csr_lms_coef_req.wdata``
+     - to ``lor_lms``
+     - ``PWDATA``
+   * - ``lms_csr_coef_rsp.done``
+     - to ``lor_csr``
+     - High for exactly one cycle, the last cycle of the transfer
+   * - ``lms_csr_coef_rsp.err``
+     - to ``lor_csr``
+     - With ``done``, answer ``PSLVERR``
+   * - ``lms_csr_coef_rsp.rdata``
+     - to ``lor_csr``
+     - With ``done``, the read word
+
+``lor_csr`` holds ``pready_o`` low until ``done`` and completes the transfer
+in that cycle. A request is taken in cycle ``A``, the first cycle with ``req``
+high after reset or after the cycle of the previous ``done``. Index, data,
+direction, ``CTRL.REF_PAIR`` and ``PAIR_MAP`` are taken in cycle ``A``, and
+the engine decodes the request in the two cycles that follow.
+
+The tap's slot comes up in cycle ``M``, the first cycle from ``A + 3`` on that
+lies in a window and whose round cycle (``3 (T mod 4) + slot``) is the tap's
+round cycle from the slot table. For a canceller tap ``j`` that round cycle is
+``j mod 12``. ``M`` is at most ``A + 14``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - ``done`` in cycle
+     - Latest
+   * - Read
+     - ``M + 2``
+     - ``A + 16``
+   * - Write
+     - ``M + 3``
+     - ``A + 17``
+   * - Refused write
+     - ``A + 2``
+     - ``A + 2``
+
+In the master role a write whose slot would straddle a realignment will be
+carried to the next round, which adds 12 cycles to the bound. Realignment is
+not built yet, so the bounds above hold.
+
+Reads
+~~~~~
+
+A read returns, in one piece, the full register that the owner presents to
+the tap's lane in cycle ``M``. That is the coefficient held in the window of
+``M``, with every update read up to two windows earlier already applied.
+The FFE main tap reads as 0x00100000 (1.0) and the pinned precursor of the
+reference pair reads 0.
+
+A burst read of a block is not a snapshot while the block's group adapts. Each
+word comes from the window of its own cycle ``M``, and a group's taps are
+updated every round, so two words of one burst may straddle an update. Every
+read whose cycle ``A`` falls in or after the first window in which the group
+is disabled returns its final value, because the last update read before that
+window has landed by its end and no later update is made. Software freezes a
+canceller or the FFE with its ``FREEZE`` bit to take a consistent copy. The
+DFE is frozen in export and data, so a DFE burst started after
+``STATUS.EXPORT_READY`` has been read as 1 is a consistent snapshot for as
+long as the state stays in export or data.
+
+Writes
+~~~~~~
+
+A write owns the write-back of its slot. The engine drops the update it read
+for the tap in cycle ``M`` and drives the write word with the write enable on
+the tap's update port in cycle ``M + 3``, so the owner stores it at the edge
+ending that cycle, exactly where the update would have landed. This holds
+whatever the group enable, ``FREEZE``, ``Q``, the quiet state or the restart
+clear, so a write is never lost to a skipped update. No update of the same tap
+can be in flight at ``M``, because the tap's previous update was read at
+``M - 12`` and landed at ``M - 9``. The next update of the tap, read in
+``M + 12``, starts from the written value.
+
+A write to the FFE main tap of any pair, or to the pinned precursor of the
+reference pair, is refused with ``PSLVERR`` and has no effect, because these taps have no
+adapted register.
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+A refused write ends with ``PSLVERR`` and changes nothing. ``lor_csr`` answers
+an access to an unmapped address with ``PSLVERR`` itself and sends no request.
+Should an unmapped index reach the engine, it ends like a refused write. While ``STATUS.DP_READY`` is low, ``lor_csr`` answers every
+window access with ``PSLVERR`` itself and sends no request. When the datapath
+reset is asserted with a request outstanding, ``lor_lms`` forgets it, so
+``lor_csr`` ends that transfer with ``PSLVERR`` once ``DP_READY`` is low.
+
 Timing loop
 -----------
 
-The detector runs on the reference pair ``r`` only:
+The detector runs on the reference pair ``r`` only. It holds the first
+precursor of the FFE output at a programmed fraction of the cursor, because
+the best sampling phase with a DFE lies where that precursor has only just
+started to rise. The previous error ``e_r(n - 1)`` carries the precursor of
+symbol ``n`` and none of the postcursors that the DFE removes, so we correlate
+it with the sign of the current symbol. With ``n = T - 9``:
 
-``ted[T] = s_r(T - 9) x_r(T - 10) - s_r(T - 10) x_r(T - 9)`` (28 bits),
+``ted[T] = 2^7 TED_CTRL.TARGET - 2^9 sg(x_r(n)) e_r(n - 1)`` (28 bits),
 
-where ``x`` is the training decision ``512 a`` or the rebuilt data symbol. The
-loop runs while enabled (the sequencer state has reached ``LOOP_START.TED``)
-and ``Q_r[T]`` is set:
+where ``sg(x)`` is +1 for ``x >= 0`` and -1 otherwise, and ``x`` is the
+training decision ``512 a``, the rebuilt data symbol or 0 in residual mode.
+Both terms use the ``CTRL.REF_PAIR`` held in window ``T``. The unit keeps the
+previous error of every pair, so after a change of reference pair the first
+detector value already pairs the new pair's symbol with its own error.
+``TARGET`` is unsigned. The mean of ``sg(x) e(n - 1)`` is 512 times the
+precursor in units of the cursor, both in training (``|x| = 512``) and in data
+mode (the precoded symbol has a mean magnitude of 512), so the loop settles
+where the precursor is ``TARGET / 2048`` of the cursor in either mode. The
+value fits 24 bits and is sign-extended. A later phase raises the precursor
+and lowers ``ted``.
+The loop runs while enabled (the sequencer state has reached
+``LOOP_START.TED``) and ``Q_r[T]`` is set:
 
 * ``I[T+1] = sat(I[T] + (ted >> KI), 32)``
 * ``phi[T+1] = (phi[T] + (ted >> KP) + (I[T] >> 8)) mod 2^28``
 
 with floor shifts. The phase code held in window ``T`` is bits 23 to 14 of
-``phi[T]``, and bits 27 to 24 count whole symbols. In the slave role the code
+``phi[T]``, and bits 27 to 24 count whole symbols. In the restart window of a
+start-up restart (see Sequencer) the loop does not run, and ``I`` and ``phi``
+are 0 from the next window on. In the slave role the code
 wraps freely and the AFE builds the PHY clock from it. The master-role slew
 limit, deadband and realignment are specified in :ref:`master-role`.
 
@@ -363,13 +588,19 @@ AGC
   PGA code steps down by one (not below 0) when ``m >= AGC.HIGH``, up by one
   (not above 63) when ``m < AGC.LOW``, and ``m`` clears. The code resets to 32.
   When both thresholds are met (``LOW > HIGH``) the step down wins. Leaving
-  the AGC state clears the block counter and ``m``.
+  the AGC state clears the block counter and ``m``. The restart window of a
+  start-up restart does not count, because its end clears them as well (see
+  Start-up restart), so the first block then starts one window after entry.
 
 Digital gain
-  ``G[T+1] = clamp(G[T] - ((e v) >> GAIN_SHIFT), 0, 2^24 - 1)`` with
+  ``G[T+1] = clamp(G[T] - rs(e v, GAIN_SHIFT), 0, 2^24 - 1)`` with
   ``e = e_p(T - 9)``, ``v = v_p(T - 9)``, while enabled and ``Q_p[T]``.
-  ``g = G >> 8``. ``G`` is loaded with ``GAIN_INIT * 256`` at every window
+  The junction applies ``gf = G >> 4`` (20 bits), and ``g = G >> 8`` is the
+  16-bit gain that ``GAIN_p`` reads and the canceller step normalization
+  uses. ``G`` is loaded with ``GAIN_INIT * 256`` at every window
   edge, the one before window 0 included, at which the sequencer is idle.
+  The step rounds half away from zero because a floor would raise the gain
+  by half an accumulator LSB per qualified window on average.
 
 Baseline wander
   ``W[T+1] = sat(W[T] + (e << BLW_SHIFT), 32)`` while enabled and ``Q_p[T]``,
@@ -385,7 +616,10 @@ Sequencer
 The states and their order are idle (0), AGC (1), echo (2), FFE with timing
 (3), NEXT (4), DFE (5), export (6), data (7), quiet (8) and refresh (9).
 ``state[0]`` is idle. The sequencer leaves idle when ``CTRL.START`` is set.
-Each timed phase lasts its programmed number of windows and then moves on.
+The AGC phase lasts its programmed number of windows. The four adaptation
+phases take their duration as a maximum and end earlier once every pair has
+converged. At the end of the DFE phase the sequencer either exports or starts
+again from AGC.
 
 .. list-table::
    :header-rows: 1
@@ -405,19 +639,19 @@ Each timed phase lasts its programmed number of windows and then moves on.
    * - echo
      - residual
      - echo head and tail
-     - after ``DURATION_ECHO``
+     - after ``DURATION_ECHO`` or on convergence
    * - FFE and timing
      - training
      - echo, FFE, timing, gain, BLW
-     - after ``DURATION_FFE``
+     - after ``DURATION_FFE`` or on convergence
    * - NEXT
      - training
      - adds NEXT
-     - after ``DURATION_NEXT``
+     - after ``DURATION_NEXT`` or on convergence
    * - DFE
      - training
      - adds DFE
-     - after ``DURATION_DFE``
+     - after ``DURATION_DFE`` or on convergence, to export or AGC
    * - export
      - training
      - all but DFE (frozen)
@@ -425,7 +659,7 @@ Each timed phase lasts its programmed number of windows and then moves on.
    * - data
      - data per pair
      - all but DFE
-     - low-power request
+     - low-power request or MSE alarm
 
 A group is enabled in window ``T`` when ``state[T]`` is from 2 to 7 and at or
 after the group's start state (``GROUP.START``), the group is not frozen by its
@@ -435,14 +669,142 @@ and timing loops use ``LOOP_START`` in the same way. Every group keeps adapting
 decision-directed after its start, because residual-mode echo training alone
 only reaches the far-end level.
 
-The state held in window ``T + 1`` follows from the state, counter and inputs
-held in window ``T``. The phase counter restarts at 0 on every state change and
-a phase of duration ``D`` occupies exactly ``D`` windows (a duration of 0 acts
-as 1). A phase ends at the first edge where the count plus one reaches the
-duration held in that window, so a duration shortened under a running phase
-ends it at the next edge. Clearing ``CTRL.START`` after idle has no effect.
-Refresh ignores ``pcs_lpi_i`` and always lasts ``DURATION_REFRESH`` windows,
-so a request still high at its end moves straight back to quiet.
+The state held in window ``T + 1`` follows from the state, counter, MSE values
+and inputs held in window ``T``. The counter ``count[T]`` is 0 in the first
+window of every state and counts windows from there, saturating at
+``2^20 - 1``. A phase of duration ``D`` ends at the first edge where
+``count + 1 >= D`` with the duration held in that window, so it occupies
+exactly ``D`` windows (a duration of 0 acts as 1), and a duration shortened
+under a running phase ends it at the next edge. Clearing ``CTRL.START`` after
+idle has no effect. Refresh ignores ``pcs_lpi_i`` and always lasts
+``DURATION_REFRESH`` windows. A request still high at its end gives exactly
+one data window, and the state held in the window after it is quiet again.
+
+Convergence
+~~~~~~~~~~~
+
+We trust the MSE average once it has run for ``S = 2^(MSE_SHIFT + 2)``
+windows, four of its time constants, with ``MSE_SHIFT`` held in the window
+concerned. An adaptation phase also ends at the edge that ends window ``T``
+when
+
+* ``count[T] + 1 >= S``, and
+* ``MSE_p[T] < THRESH`` for all four pairs, where ``MSE_p[T]`` is the MSE
+  status held in window ``T`` and ``THRESH`` is the phase's own register
+  (``MSE_THRESH_ECHO``, ``_FFE``, ``_NEXT`` or ``_DFE``).
+
+A threshold of 0 turns the early end off, so the phase runs to its duration.
+With the default ``MSE_SHIFT`` of 10 a phase therefore lasts at least 4,096
+windows unless its duration is shorter.
+
+When the DFE phase ends in window ``T``, by either rule, the state held in
+window ``T + 1`` is export if ``MSE_THRESH_DATA`` is 0 or
+``MSE_p[T] < MSE_THRESH_DATA`` for every pair. Otherwise the start-up
+restarts from AGC, as described next.
+
+Start-up restart
+~~~~~~~~~~~~~~~~
+
+A failed export check makes window ``T + 1`` the *restart window*. Its state
+is AGC, ``RESTARTS.STARTUP`` counts up (saturating at 65535) and the RESTART
+interrupt fires. The sequencer holds ``seq_all_restart_q`` high in exactly the
+restart window and in no other window. Leaving idle is not a restart and does
+not raise it.
+
+Each unit returns its loop state to the reset value on that signal:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cleared
+     - Held from
+   * - ``lor_lms``
+     - every adapted coefficient
+     - see the LMS engine section
+   * - ``lor_rxfront``
+     - ``G`` to ``GAIN_INIT * 256``, ``W`` to 0, PGA codes to 32, AGC
+       block counter and ``m`` to 0
+     - window ``T + 2``
+   * - ``lor_ted``
+     - ``I`` and ``phi`` to 0
+     - window ``T + 2``
+
+So the front end and the timing loop clear at the edge that ends the restart
+window. The slicer needs nothing, because AGC is a residual-mode state. The
+MSE averages, the clip and impulse counters, ``RESTARTS``, the time base, the
+output side and the registers are kept.
+
+MSE alarm and retrain
+~~~~~~~~~~~~~~~~~~~~~
+
+In data the sequencer watches every pair's MSE against ``ALARM_THRESH``. The
+alarm is *armed* in window ``T`` when ``ALARM_CTRL.ENABLE`` is set, ``state[T]``
+is data and ``count[T] + 1 >= S``. Per pair a timer counts the consecutive
+armed windows in which the MSE is above the threshold:
+
+``c_p[T+1] = min(c_p[T] + 1, 65535)`` when armed and
+``MSE_p[T] > ALARM_THRESH``, else 0.
+
+Pair ``p`` fires in window ``T`` when it is armed, ``MSE_p[T] > ALARM_THRESH``
+and ``c_p[T] + 1 >= max(HOLDOFF, 1)``. Quiet and refresh are not data and the
+counter restarts on entering data, so the timer stays at zero in quiet, in
+refresh and for the first ``S - 1`` windows after every entry into data, from
+export or from refresh. That last span is the settle time in which the echo
+re-converges after a refresh.
+
+When at least one pair fires in window ``T`` and ``pcs_lpi_i`` is low, the
+block retrains. The state held in window ``T + 1`` is ``ALARM_CTRL.RETRAIN_STATE``
+when that field is 1 to 5, and echo (2) for any other value. Coefficients,
+gain, BLW, PGA codes and timing loop state are all kept (there is no restart
+clear). ``RESTARTS.RETRAIN`` counts up (saturating at 65535),
+``STATUS.MSE_ALARM`` takes the set of pairs that fired and keeps it until the
+next retrain (reset value 0), and the MSE_ALARM and RETRAIN interrupts fire.
+From the retrain state the start-up order runs on as usual, including the
+export check at the end of the DFE phase. When ``pcs_lpi_i`` is high in the
+firing window the state moves to quiet and the alarm is dropped.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+Every source of ``IRQ_STATUS`` is a one-cycle pulse in ``irq_events_t``. It
+is high in the slot-0 cycle of the window ``T`` given below, so the status bit
+is set at the edge that ends that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+     - Window ``T`` of the pulse
+   * - 0
+     - EXPORT_READY
+     - ``state[T]`` is export and ``state[T-1]`` is not
+   * - 1
+     - DATA_MODE
+     - ``state[T]`` is data and ``state[T-1]`` is export
+   * - 2
+     - CLIP
+     - ``adc(T-1)`` of some pair is -1024 or 1023
+   * - 3
+     - STATE
+     - ``state[T] != state[T-1]``
+   * - 4
+     - MSE_ALARM
+     - an alarm fired in window ``T - 1`` and started a retrain
+   * - 5
+     - RETRAIN
+     - as MSE_ALARM
+   * - 6
+     - RESTART
+     - ``T`` is the restart window
+   * - 7
+     - IMPULSE
+     - an impulse of some pair met the counting rule in window ``T - 1``
+       (counted or, at 65535, would have been)
+   * - 8
+     - DIAG_DONE
+     - the diagnostics results are first held in window ``T``
 
 Export and data switch
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -463,7 +825,8 @@ Quiet and refresh
 In data, ``pcs_lpi_i`` high moves to quiet, where every loop, the leak, the
 monitor average and every LMS update hold and qualify is low. When
 ``pcs_lpi_i`` falls the state moves to refresh for ``DURATION_REFRESH``
-windows, still holding, and then back to data.
+windows, still holding, and then back to data. The MSE alarm is disarmed in
+both states and for the settle time after them.
 
 Monitor
 -------
@@ -473,11 +836,77 @@ updated while the state is from AGC to data and the index is valid.
 ``MSE_p`` held in window ``T`` reads ``min(A[T] >> MSE_SHIFT, 2^32 - 1)`` with
 the ``MSE_SHIFT`` held in that window, in soft units squared.
 
-Cable diagnostics (not built yet) will stream one echo coefficient per cycle
-past a comparator, from a programmable first tap that skips the hybrid
-response up to tap 223, across both banks. A head tap's stated value and a
-tail tap's stated value times 16 are compared on the same scale, so a fault
-at 10 m (about tap 20, in the head bank) is found as well as one in the tail.
+SNR
+~~~
+
+Each pair's SNR is worked out from its MSE without a divider. We take the
+leading one of the MSE and look the six bits below it up in a 64-entry log
+table. ``SNR_p`` is unsigned 8.8 dB (1/256 dB per LSB) of the mean PAM-16
+power ``64^2 * 85`` over the MSE. For ``M = MSE_p[T] > 0``
+
+* ``m`` is the index of the leading one of ``M`` (0 to 31),
+* ``i = floor(M * 64 / 2^m) - 64``, the six bits below the leading one, read
+  as zeros below bit 0,
+* ``SNR_p = max(14187 - LM[m] - LF[i], 0)``,
+
+where ``LM[m] = round(2560 log10(2^m))`` and
+``LF[i] = round(2560 log10(1 + i / 64))`` are rounded to the nearest integer
+(no entry lies within 0.004 of a half) and 14187 is
+``round(2560 log10(64^2 * 85))``. ``M = 0`` gives 65535. The value computed
+from ``MSE_p[T]`` is held from window ``T + 1``, and the reset value is 65535.
+For example ``M = 1000`` gives ``m = 9``, ``i = 61``, ``LM = 6936``,
+``LF = 744`` and ``SNR = 6507`` (25.418 dB). Note that the reference is the
+data-mode power, so in training, where the symbols are +512 and -512, the
+reading is 1.23 dB above the true PAM-2 SNR.
+
+Cable diagnostics
+~~~~~~~~~~~~~~~~~
+
+A search finds the largest reflection in the echo response of one physical
+pair (``DIAG_CTRL.PAIR``, before the pair map). It streams
+the echo coefficients past one comparator, one tap per cycle, as the LMS
+update port presents them, so nothing searches an array and adaptation goes on
+undisturbed. Head and tail taps are compared on the head-tap LSB scale: the
+amplitude of a head tap is its stated value (18 bits) and that of a tail tap
+is its stated value times 4, so a fault at 10 m (about tap 20, in the head
+bank) is found as well as one in the tail.
+
+Writing 1 to ``DIAG_CTRL.START`` starts a search. Say ``diag_start`` is held
+in window ``T_s``. ``PAIR``, ``FIRST_TAP`` and ``TAP_LENGTH`` are taken from
+that window and kept for the whole search. The scan begins in the first
+window ``T_0 > T_s`` with ``T_0 mod 4 = 0`` and takes one round per LMS echo
+lane, ``L = 19`` rounds at full size and 3 at reduced size. In window
+``T_0 + 4 l + q``, slot ``s``, it reads tap ``j = 12 l + 3 q + s`` from lane
+``l``. The value read is the full register that the LMS engine reads for the
+update of tap ``j`` in that same window, so taps are visited in ascending
+order and every tap once. A tap takes part when
+``FIRST_TAP <= j < 224`` (32 at reduced size).
+
+The search keeps a best tap, starting from ``FIRST_TAP`` with amplitude 0. A
+tap replaces it when the magnitude of its amplitude is strictly larger, so
+of equal magnitudes the lowest tap wins. If no tap takes part, or every
+amplitude is 0, the result is ``FIRST_TAP`` with amplitude 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Result
+   * - ``DIAG_TAP``
+     - best tap ``j``
+   * - ``DIAG_AMPLITUDE``
+     - its signed amplitude (18 bits, head-tap LSB)
+   * - ``DIAG_DISTANCE``
+     - ``j * TAP_LENGTH`` (24 bits)
+
+The results are held from window ``T_0 + 4 L + 1`` on and keep the previous
+search's values until then (all three reset to 0). ``STATUS.DIAG_BUSY`` is
+high from window ``T_s + 1`` to ``T_0 + 4 L``, and the DIAG_DONE interrupt
+fires in window ``T_0 + 4 L + 1``. A ``START`` that arrives while a search is
+busy is ignored. A search runs in every sequencer state and is not stopped by
+a state change, a retrain or a restart. It simply reports the registers as it
+read them, so a restart clear in the middle of a search leaves the taps read
+after it at 0.
 
 Output side
 -----------
@@ -518,7 +947,7 @@ The reduced set keeps every rule above with 32 echo taps (8 head taps, 11
 lanes), 12 NEXT taps (4 lanes) and the full FFE and DFE. Per pair the echo
 classes hold 11, 11 and 10 taps, so with the FFE each class has 16 taps and the
 pair needs 4 engine lanes. Each NEXT canceller needs one. The transmit line
-then has 43 ages. The reduced build is selected with ``+define+LOR_REDUCED``.
+then has 45 ages. The reduced build is selected with ``+define+LOR_REDUCED``.
 
 Start-up budget on the 100 m channel
 ------------------------------------
@@ -542,3 +971,53 @@ Start-up budget on the 100 m channel
      - 64 after the PCS announcement
    * - Total
      - 328,256, against the limit of 400,000 symbols
+
+Link budget
+-----------
+
+The slicer SNR is the PAM-16 power at the slicer, ``64^2 * 85`` soft units
+squared, over the mean squared data-mode error. The partner's precoder
+reduces every symbol modulo 2048, so every level has a neighbour on both
+sides and a symbol is wrong when ``|e| >= 64``. With a Gaussian error the
+symbol error rate is ``2 Q(sqrt(SNR / 85))``. We ask for at most one error in
+10^4 symbols per pair before the PCS's own code, which keeps the
+decision-directed loops on correct decisions and leaves the outer code its
+margin, so the slicer SNR must be at least 31.1 dB on every pair.
+
+The table gives the SNR that the structure can reach (``dv/targets/bound.py``).
+The bound is the MMSE solution of the 16-tap FFE with the main tap fixed at
+tap 4, the reference pair's tap 3 pinned and an ideal 24-tap DFE. It counts
+channel noise, ADC quantization, the echo and NEXT beyond the canceller spans,
+the canceller coefficient formats and the FFE input LSB. The phase is the one
+the timing loop settles at with ``TED_CTRL.TARGET`` at its reset value. The
+figure is the worst pair over channel seeds 1 to 3, with the default pair
+spread and with the other pairs half a symbol behind the reference pair. A
+pair other than the reference pair is counted with the better of its two
+symbol alignments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Length
+     - Bound, pair spread
+     - Bound, half-symbol skew
+     - Needed
+   * - 1 m
+     - 53.3 dB
+     - 47.3 dB
+     - 31.1 dB
+   * - 30 m
+     - 44.8 dB
+     - 46.0 dB
+     - 31.1 dB
+   * - 100 m
+     - 35.6 dB
+     - 35.5 dB
+     - 31.1 dB
+
+The reference pair sets every row except the 30 m spread and 1 m skew rows,
+where a pair sampled a fraction of a symbol away from it is the worst. One
+sampling phase for all four pairs therefore meets the need at every length,
+provided each pair locks to its better symbol. On the symbol with the largest
+sample it does not always: two pairs of the 30 m channel of seed 3 then reach
+only 24 dB.

@@ -84,7 +84,7 @@ package lor_pkg;
 
   // Estimate scale: one EST LSB is 2^-15 ADC LSB
   localparam int unsigned EstFracW = 15;
-  localparam int unsigned EcTailShift = 4;
+  localparam int unsigned EcTailShift = 2;
   localparam int unsigned NextShift = 2;
   localparam int unsigned EstW = 27;
 
@@ -95,15 +95,18 @@ package lor_pkg;
   localparam int unsigned GainW = 16;
   localparam int unsigned GainFracW = 8;
   localparam int unsigned GainAccW = 24;
-  localparam int unsigned GainShift = 12;
-  localparam int unsigned FfeInW = 10;
+  localparam int unsigned GainShift = 13;
+  // Junction gain G >> 4, 2^-12
+  localparam int unsigned JuncGainW = 20;
+  localparam int unsigned JuncGainDrop = GainAccW - JuncGainW;
+  localparam int unsigned FfeInW = 13;
 
   // FFE
-  localparam int unsigned FfeMainTap = 2;
-  localparam int unsigned FfePreTap = 1;
+  localparam int unsigned FfeMainTap = 4;
+  localparam int unsigned FfePreTap = FfeMainTap - 1;
   localparam int signed FfeMainValue = 4096;
-  localparam int unsigned FfeSumW = 28;
-  localparam int unsigned SoftShift = 9;
+  localparam int unsigned FfeSumW = 31;
+  localparam int unsigned SoftShift = 12;
 
   // Slicer
   localparam int unsigned SoftW = 14;
@@ -138,6 +141,22 @@ package lor_pkg;
   // LMS
   localparam int unsigned MuW = 5;
   localparam int unsigned LeakW = 5;
+
+  // Timing criterion, sequencer thresholds, monitor and diagnostics
+  localparam int unsigned TedTargetW = 8;
+  localparam int unsigned NumThresholds = 5;
+  localparam int unsigned ThreshEcho = 0;
+  localparam int unsigned ThreshFfe = 1;
+  localparam int unsigned ThreshNext = 2;
+  localparam int unsigned ThreshDfe = 3;
+  localparam int unsigned ThreshData = 4;
+  localparam int unsigned SnrW = 16;
+  localparam int unsigned DiagAmpW = 18;
+  localparam int unsigned DiagDistW = 24;
+
+  // Coefficient window, word index of byte addresses 0x8000 to 0xFFFC
+  localparam int unsigned CoefIndexW = 13;
+  localparam int unsigned IrqW = 9;
 
   // Deskew
   localparam int unsigned SkewMax = 12;
@@ -284,6 +303,23 @@ package lor_pkg;
     logic [3:0] start_gain;
     logic [3:0] start_blw;
     logic [3:0] start_ted;
+    // Timing criterion and master-role loop
+    logic [TedTargetW-1:0] ted_target;
+    logic [7:0] ted_slew;
+    logic [2:0] ted_deadband;
+    logic [15:0] ted_acquire;
+    // Convergence thresholds of the adaptation phases and of export
+    logic [NumThresholds-1:0][31:0] mse_threshold;
+    // MSE alarm and retrain
+    logic alarm_enable;
+    logic [3:0] retrain_state;
+    logic [15:0] alarm_holdoff;
+    logic [31:0] alarm_threshold;
+    // Cable diagnostics, diag_start is high for one window
+    logic diag_start;
+    logic [PairIdxW-1:0] diag_pair;
+    logic [7:0] diag_first_tap;
+    logic [15:0] diag_tap_length;
   } csr_cfg_t;
 
   // Status from the datapath to lor_csr
@@ -296,7 +332,52 @@ package lor_pkg;
     logic [NumPairs-1:0][ClipCountW-1:0] clip_count;
     logic [NumPairs-1:0][ClipCountW-1:0] impulse_count;
     logic [NumPairs-1:0][GainW-1:0] gain;
+    logic phase_acquired;
+    logic [NumPairs-1:0] mse_alarm;
+    logic [15:0] restart_count;
+    logic [15:0] retrain_count;
+    logic [NumPairs-1:0][SnrW-1:0] snr;
+    logic diag_busy;
+    logic [7:0] diag_tap;
+    logic [DiagAmpW-1:0] diag_amplitude;
+    logic [DiagDistW-1:0] diag_distance;
   } csr_status_t;
+
+  // Interrupt sources, each a one-cycle event pulse from the datapath. The
+  // field order gives the IRQ_STATUS bit, export_ready in bit 0.
+  typedef struct packed {
+    logic diag_done;
+    logic impulse;
+    logic restart;
+    logic retrain;
+    logic mse_alarm;
+    logic state_change;
+    logic clip;
+    logic data_mode;
+    logic export_ready;
+  } irq_events_t;
+
+  // Coefficient window between lor_csr and lor_lms. The request is held from
+  // the APB setup phase until done, which is high for one cycle.
+  typedef struct packed {
+    logic req;
+    logic write;
+    logic [CoefIndexW-1:0] index;
+    logic [31:0] wdata;
+  } coef_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic err;
+    logic [31:0] rdata;
+  } coef_rsp_t;
+
+  // Symbol-boundary crossing in the master role, high for the window in which
+  // the cancellers shift
+  typedef struct packed {
+    logic valid;
+    logic forward;
+  } realign_t;
 
   // ---------------------------------------------------------------------------
   // Arithmetic helpers, used by the RTL and mirrored by the reference model
