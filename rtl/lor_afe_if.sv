@@ -72,6 +72,48 @@ module lor_afe_if
 
   assign afe_strobe_o = strobe_q;
 
+  // Copies of the strobe register enable the capture, each deskew FIFO and
+  // every LineGroupAges ages of a transmit line, because the lines alone hold
+  // thousands of enabled flops and one register cannot drive them. The copies
+  // carry keep so that synthesis does not merge them back into one.
+  localparam int unsigned LineGroupAges = 4;
+  localparam int unsigned LineGroups = (TxLineDepth + LineGroupAges - 1) / LineGroupAges;
+
+  logic capture_edge_q;
+  logic [NumPairs-1:0] deskew_edge_q;
+  logic [NumPairs-1:0][LineGroups-1:0] line_edge_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_edge_q <= 1'b0;
+    end else begin
+      capture_edge_q <= slot_q == SlotW'(SlotsPerSym - 2);
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_edge
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        deskew_edge_q[p] <= 1'b0;
+      end else begin
+        deskew_edge_q[p] <= slot_q == SlotW'(SlotsPerSym - 2);
+      end
+    end
+
+    for (genvar g = 0; g < LineGroups; g++) begin : g_group
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          line_edge_q[p][g] <= 1'b0;
+        end else begin
+          line_edge_q[p][g] <= slot_q == SlotW'(SlotsPerSym - 2);
+        end
+      end
+    end
+  end
+
   always_comb begin
     afe_all_tb_o = '0;
     afe_all_tb_o.run = run_q;
@@ -90,7 +132,7 @@ module lor_afe_if
       adc_s0_q <= '0;
       lpi_s0_q <= 1'b0;
       data_start_s0_q <= 1'b0;
-    end else if (strobe_q) begin
+    end else if (capture_edge_q) begin
       adc_s0_q <= afe_adc_i;
       lpi_s0_q <= pcs_lpi_i;
       data_start_s0_q <= pcs_data_start_i;
@@ -108,7 +150,7 @@ module lor_afe_if
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         line_q[0] <= '0;
-      end else if (strobe_q) begin
+      end else if (line_edge_q[p][0]) begin
         line_q[0] <= pcs_tx_i[p];
       end
     end
@@ -117,7 +159,7 @@ module lor_afe_if
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           line_q[a] <= '0;
-        end else if (strobe_q) begin
+        end else if (line_edge_q[p][a/LineGroupAges]) begin
           line_q[a] <= line_q[a-1];
         end
       end
@@ -157,7 +199,7 @@ module lor_afe_if
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .sample_i(slot_q == SlotW'(1)),
-        .edge_i(strobe_q),
+        .edge_i(deskew_edge_q[p]),
         .write_i(deskew_valid[p]),
         .data_i(entry),
         .depth_i(deskew_depth[p]),
@@ -178,7 +220,7 @@ module lor_afe_if
     if (!rst_ni) begin
       depth_q   <= '0;
       started_q <= 1'b0;
-    end else if (strobe_q) begin
+    end else if (capture_edge_q) begin
       depth_q   <= deskew_depth;
       started_q <= started_q || deskew_read;
     end
@@ -212,7 +254,7 @@ module lor_afe_if
       rx_soft_q <= '0;
       rx_dec_q <= '0;
       rx_erasure_q <= '0;
-    end else if (strobe_q) begin
+    end else if (capture_edge_q) begin
       for (int i = 0; i < NumPairs; i++) begin
         rx_soft_q[i] <= deskew_read ? lane_entry[i].soft_value : '0;
         rx_dec_q[i] <= deskew_read ? lane_entry[i].dec : '0;

@@ -25,7 +25,6 @@ module lor_ffe_pair
 
   localparam int unsigned TapW = $clog2(FfeTaps);
   localparam int unsigned CoefOpW = FfeSumW - FfeInW;
-  localparam int unsigned AccRows = 2 * FfeLanes + 2;
   localparam int unsigned Class1Base = FfeClass0Taps;
   localparam int unsigned Class2Base = FfeClass0Taps + FfeClass1Taps;
   localparam int unsigned EchoClass0 = ec_class_size(0);
@@ -33,6 +32,10 @@ module lor_ffe_pair
   localparam int unsigned EchoClass2 = ec_class_size(2);
   localparam logic [FfeRegW-1:0] MainTapReg = FfeRegW'(FfeMainValue) << GuardW;
   localparam int unsigned RoundedW = FfeSumW - SoftShift;
+
+  if (FfeMainTap < 1 || FfeMainTap >= FfeTaps || FfePreTap != FfeMainTap - 1) begin : g_main_tap_check
+    $error("FfeMainTap must lie in 1 to FfeTaps - 1, with FfePreTap right before it");
+  end
 
   typedef struct packed {
     logic hit;
@@ -167,71 +170,38 @@ module lor_ffe_pair
     end
   end
 
-  // Lane multipliers
-  logic [FfeLanes-1:0][FfeSumW-1:0] prod_sum;
-  logic [FfeLanes-1:0][FfeSumW-1:0] prod_carry;
+  // Lanes and window sum
+  logic [FfeLanes-1:0][CoefOpW-1:0] lane_a;
+  // The FFE keeps no product of its own
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [FfeLanes-1:0][FfeSumW-1:0] prod_sum_q;
   logic [FfeLanes-1:0][FfeSumW-1:0] prod_carry_q;
-
-  for (genvar l = 0; l < FfeLanes; l++) begin : g_lane
-    lor_booth_mul #(
-        .AW(CoefOpW),
-        .BW(FfeInW)
-    ) u_mul (
-        .a_i(CoefOpW'(signed'(lane_coef[l]))),
-        .b_i(lane_x[l]),
-        .sum_o(prod_sum[l]),
-        .carry_o(prod_carry[l])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_sum_q   <= '0;
-      prod_carry_q <= '0;
-    end else begin
-      prod_sum_q   <= prod_sum;
-      prod_carry_q <= prod_carry;
-    end
-  end
-
-  // Carry-save accumulation over the three slots
-  logic first_class;
-  logic [AccRows-1:0][FfeSumW-1:0] acc_rows;
-  logic [FfeSumW-1:0] acc_sum;
-  logic [FfeSumW-1:0] acc_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [FfeSumW-1:0] acc_sum_q;
   logic [FfeSumW-1:0] acc_carry_q;
+  logic first_class;
 
-  assign first_class = tb_i.slot == SlotW'(1);
-
-  always_comb begin
-    for (int unsigned l = 0; l < FfeLanes; l++) begin
-      acc_rows[2*l]   = prod_sum_q[l];
-      acc_rows[2*l+1] = prod_carry_q[l];
-    end
-    acc_rows[AccRows-2] = first_class ? '0 : acc_sum_q;
-    acc_rows[AccRows-1] = first_class ? '0 : acc_carry_q;
+  for (genvar l = 0; l < FfeLanes; l++) begin : g_lane
+    assign lane_a[l] = CoefOpW'(signed'(lane_coef[l]));
   end
 
-  lor_ffe_csa #(
-      .Rows (AccRows),
-      .Width(FfeSumW)
-  ) u_acc (
-      .rows_i (acc_rows),
-      .sum_o  (acc_sum),
-      .carry_o(acc_carry)
+  lor_booth_lanes #(
+      .Lanes(FfeLanes),
+      .AW(CoefOpW),
+      .BW(FfeInW)
+  ) u_lanes (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slot_i(tb_i.slot),
+      .a_i(lane_a),
+      .b_i(lane_x),
+      .prod_sum_o(prod_sum_q),
+      .prod_carry_o(prod_carry_q),
+      .acc_sum_o(acc_sum_q),
+      .acc_carry_o(acc_carry_q)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_sum_q   <= '0;
-      acc_carry_q <= '0;
-    end else begin
-      acc_sum_q   <= acc_sum;
-      acc_carry_q <= acc_carry;
-    end
-  end
+  assign first_class = tb_i.slot == SlotW'(1);
 
   // Resolve, round and saturate
   logic signed [FfeSumW-1:0] y_q;

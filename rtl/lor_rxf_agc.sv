@@ -3,13 +3,15 @@
 // Each pair keeps the peak ADC magnitude over a block of 256 windows counted
 // from entry into the AGC state. At the last window of a block the code steps
 // down when the peak reaches the high threshold and up when it stays below the
-// low one. Leaving the state drops the partial block.
+// low one. Leaving the state drops the partial block, and a restart window
+// also returns the codes to 32.
 module lor_rxf_agc
   import lor_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
     input logic win_edge_i,
+    input logic restart_i,
     input logic enable_i,
     input logic [AdcW-1:0] high_i,
     input logic [AdcW-1:0] low_i,
@@ -29,7 +31,7 @@ module lor_rxf_agc
     if (!rst_ni) begin
       block_q <= '0;
     end else if (win_edge_i) begin
-      block_q <= enable_i ? block_q + 1'b1 : '0;
+      block_q <= (enable_i && !restart_i) ? block_q + 1'b1 : '0;
     end
   end
 
@@ -50,12 +52,14 @@ module lor_rxf_agc
       if (!rst_ni) begin
         peak_q <= '0;
       end else if (win_edge_i) begin
-        peak_q <= (enable_i && !block_last) ? peak : '0;
+        peak_q <= (enable_i && !restart_i && !block_last) ? peak : '0;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        pga_q <= PgaReset;
+      end else if (win_edge_i && restart_i) begin
         pga_q <= PgaReset;
       end else if (win_edge_i && enable_i && block_last) begin
         if (peak >= high_i) begin

@@ -3,7 +3,8 @@
 // The shifted error is clamped in slot 0, added to the 32-bit accumulator in
 // slot 1, and the saturated sum and its estimate are loaded at the window
 // edge. The clamp keeps the add at 34 bits for every shift from 0 to 31 and
-// still saturates exactly where the full-width sum would.
+// still saturates exactly where the full-width sum would. A restart window
+// clears the accumulator and the estimate.
 module lor_rxf_blw
   import lor_pkg::*;
 (
@@ -11,6 +12,7 @@ module lor_rxf_blw
     input logic rst_ni,
     input logic [SlotW-1:0] slot_i,
     input logic win_edge_i,
+    input logic restart_i,
     input logic enable_i,
     input logic qualify_i,
     input logic [4:0] shift_i,
@@ -90,9 +92,14 @@ module lor_rxf_blw
     if (!rst_ni) begin
       acc_q <= '0;
       est_q <= '0;
-    end else if (win_edge_i && enable_i && qualify_i) begin
-      acc_q <= acc_next;
-      est_q <= est_next;
+    end else if (win_edge_i) begin
+      if (restart_i) begin
+        acc_q <= '0;
+        est_q <= '0;
+      end else if (enable_i && qualify_i) begin
+        acc_q <= acc_next;
+        est_q <= est_next;
+      end
     end
   end
 

@@ -2,8 +2,9 @@
 //
 // The product of the error and the unreduced decision is formed in slot 0,
 // resolved and shifted in slot 1, and subtracted from the 24-bit accumulator
-// at the window edge with a clamp to the unsigned range. While the sequencer
-// is idle the accumulator reloads the programmed initial gain instead.
+// at the window edge with a clamp to the unsigned range. The step rounds half
+// away from zero. While the sequencer is idle, and at the end of a restart
+// window, the accumulator reloads the programmed initial gain instead.
 module lor_rxf_gain
   import lor_pkg::*;
 (
@@ -12,6 +13,7 @@ module lor_rxf_gain
     input logic [SlotW-1:0] slot_i,
     input logic win_edge_i,
     input logic idle_i,
+    input logic restart_i,
     input logic enable_i,
     input logic qualify_i,
     input logic [GainW-1:0] init_i,
@@ -19,6 +21,7 @@ module lor_rxf_gain
     input logic [ErrW-1:0] err_i,
     input logic [SoftW-1:0] unreduced_i,
     output logic [GainAccW-1:0] acc_o,
+    output logic [JuncGainW-1:0] junc_gain_o,
     output logic [GainW-1:0] gain_o
 );
 
@@ -55,15 +58,41 @@ module lor_rxf_gain
 
   // Resolve and shift, slot 1
   logic signed [ProdW-1:0] prod;
+  logic signed [ProdW:0] prod_wide;
+  logic [ProdW:0] below_half;
+  logic half_bit;
+  logic round_up;
   logic signed [ProdW-1:0] step_q;
+  logic round_q;
 
   assign prod = prod_sum_q + prod_carry_q;
+  assign prod_wide = (ProdW + 1)'(prod);
+
+  // We find the rounding carry from the dropped bits and add it at the
+  // window edge as a carry-in, so slot 1 keeps a single carry chain. A
+  // negative value needs a set bit below the half bit to round up.
+  always_comb begin
+    half_bit   = 1'b0;
+    below_half = '0;
+    if (shift_i != '0) begin
+      if (shift_i > 5'(ProdW)) begin
+        half_bit   = prod[ProdW-1];
+        below_half = prod_wide;
+      end else begin
+        half_bit   = prod_wide[shift_i-1'b1];
+        below_half = prod_wide & (((ProdW + 1)'(1) << (shift_i - 1'b1)) - 1'b1);
+      end
+    end
+    round_up = half_bit && (!prod[ProdW-1] || (|below_half));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
+      step_q  <= '0;
+      round_q <= 1'b0;
     end else if (slot_i == SlotW'(1)) begin
-      step_q <= prod >>> shift_i;
+      step_q  <= prod >>> shift_i;
+      round_q <= round_up;
     end
   end
 
@@ -72,7 +101,8 @@ module lor_rxf_gain
   logic signed [DiffW-1:0] diff;
   logic [GainAccW-1:0] acc_next;
 
-  assign diff = $signed({{(DiffW - GainAccW) {1'b0}}, acc_q}) - DiffW'(step_q);
+  // Subtract step and rounding carry
+  assign diff = $signed({{(DiffW - GainAccW) {1'b0}}, acc_q}) + ~DiffW'(step_q) + DiffW'(!round_q);
 
   always_comb begin
     if (diff[DiffW-1]) begin
@@ -88,7 +118,7 @@ module lor_rxf_gain
     if (!rst_ni) begin
       acc_q <= {InitReset, GainFracW'(0)};
     end else if (win_edge_i) begin
-      if (idle_i) begin
+      if (idle_i || restart_i) begin
         acc_q <= {init_i, GainFracW'(0)};
       end else if (enable_i && qualify_i) begin
         acc_q <= acc_next;
@@ -96,7 +126,8 @@ module lor_rxf_gain
     end
   end
 
-  assign acc_o  = acc_q;
+  assign acc_o = acc_q;
+  assign junc_gain_o = acc_q[GainAccW-1:JuncGainDrop];
   assign gain_o = acc_q[GainAccW-1:GainFracW];
 
 endmodule

@@ -16,13 +16,13 @@ module lor_rxf_junction
     input logic [EstW-1:0] ec_s4_i,
     input logic [NumPairs-2:0][EstW-1:0] nx_s4_i,
     input logic [EstW-1:0] blw_s4_i,
-    input logic [GainW-1:0] gain_s5_i,
+    input logic [JuncGainW-1:0] gain_s5_i,
     output logic [FfeInW-1:0] ffe_x_s6_o
 );
 
   localparam int unsigned NumTerms = NumPairs + 1;
   localparam int unsigned NumRows = NumTerms + 1;
-  localparam int unsigned ProdW = ResidQW + GainW + 1;
+  localparam int unsigned ProdW = ResidQW + JuncGainW + 1;
   localparam int unsigned ProdHighW = ProdW - GainShift;
   // Five inverted subtrahends need +5, and rnd(r, 11) adds 2^10
   localparam logic [ResidW-1:0] RoundConst = ResidW'(NumTerms + (1 << (ResidDropW - 1)));
@@ -108,18 +108,19 @@ module lor_rxf_junction
     end
   end
 
-  // Gain multiply, slot 0 of the next window
+  // Gain multiply, slot 0 of the next window. The residual is the Booth
+  // operand because it is the shorter one.
   logic [ProdW-1:0] prod_sum;
   logic [ProdW-1:0] prod_carry;
   logic [ProdW-1:0] prod_sum_q;
   logic [ProdW-1:0] prod_carry_q;
 
   lor_booth_mul #(
-      .AW(ResidQW),
-      .BW(GainW + 1)
+      .AW(JuncGainW + 1),
+      .BW(ResidQW)
   ) u_gain_mul (
-      .a_i(resid_q),
-      .b_i({1'b0, gain_s5_i}),
+      .a_i({1'b0, gain_s5_i}),
+      .b_i(resid_q),
       .sum_o(prod_sum),
       .carry_o(prod_carry)
   );

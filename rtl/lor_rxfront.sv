@@ -4,7 +4,8 @@
 // estimates from the delayed ADC word, and the digital gain scales the
 // residual into the FFE input. The gain and wander loops run on the slicer
 // error, the AGC loop steps the PGA codes, and the clip logic blocks qualify
-// and counts clipped words.
+// and counts clipped words. A restart window returns the gain, the wander
+// estimate, the PGA codes and the AGC block to their reset values.
 module lor_rxfront
   import lor_pkg::*;
 (
@@ -19,6 +20,7 @@ module lor_rxfront
     input csr_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input seq_state_e seq_rxf_state_i,
+    input logic seq_rxf_restart_i,
     // The TED, MSE and hold enables belong to other units
     /* verilator lint_off UNUSEDSIGNAL */
     input loop_ctrl_t seq_rxf_loop_i,
@@ -48,6 +50,7 @@ module lor_rxfront
   logic [NumPairs-1:0][ClipHoldW:0] clip_block_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumPairs-1:0][GainW-1:0] gain;
+  logic [NumPairs-1:0][JuncGainW-1:0] junc_gain;
   logic [NumPairs-1:0][EstW-1:0] blw;
 
   assign idle = seq_rxf_state_i == SeqIdle;
@@ -62,7 +65,7 @@ module lor_rxfront
         .ec_s4_i(ec_rxf_est_s4_i[p]),
         .nx_s4_i(nx_rxf_est_s4_i[(NumPairs-1)*p+:NumPairs-1]),
         .blw_s4_i(blw[p]),
-        .gain_s5_i(gain[p]),
+        .gain_s5_i(junc_gain[p]),
         .ffe_x_s6_o(rxf_ffe_x_s6_o[p])
     );
 
@@ -72,6 +75,7 @@ module lor_rxfront
         .slot_i(tb_i.slot),
         .win_edge_i(tb_i.win_edge),
         .idle_i(idle),
+        .restart_i(seq_rxf_restart_i),
         .enable_i(seq_rxf_loop_i.gain),
         .qualify_i(slc_rxf_qualify_i[p]),
         .init_i(cfg_i.gain_init),
@@ -79,6 +83,7 @@ module lor_rxfront
         .err_i(slc_rxf_out_s9_i[p].err),
         .unreduced_i(slc_rxf_out_s9_i[p].unreduced),
         .acc_o(gain_acc[p]),
+        .junc_gain_o(junc_gain[p]),
         .gain_o(gain[p])
     );
 
@@ -87,6 +92,7 @@ module lor_rxfront
         .rst_ni(rst_ni),
         .slot_i(tb_i.slot),
         .win_edge_i(tb_i.win_edge),
+        .restart_i(seq_rxf_restart_i),
         .enable_i(seq_rxf_loop_i.blw),
         .qualify_i(slc_rxf_qualify_i[p]),
         .shift_i(cfg_i.blw_shift),
@@ -114,6 +120,7 @@ module lor_rxfront
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .win_edge_i(tb_i.win_edge),
+      .restart_i(seq_rxf_restart_i),
       .enable_i(seq_rxf_loop_i.agc),
       .high_i(cfg_i.agc_high),
       .low_i(cfg_i.agc_low),

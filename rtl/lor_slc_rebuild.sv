@@ -20,7 +20,6 @@ module lor_slc_rebuild
 
   localparam int unsigned Lanes = DfeTaps / SlotsPerSym;
   localparam int unsigned SampleOpW = SumW - DfeW;
-  localparam int unsigned AccRows = 2 * Lanes + 2;
   localparam int unsigned CloseRows = 5;
 
   // Lane operands, tap k = Lanes * slot + lane + 1
@@ -42,78 +41,40 @@ module lor_slc_rebuild
     end
   end
 
-  // Lane multipliers
-  logic [Lanes-1:0][SumW-1:0] prod_sum;
-  logic [Lanes-1:0][SumW-1:0] prod_carry;
+  // Lanes and look-ahead sum of taps 2 to 24
+  logic [Lanes-1:0][SampleOpW-1:0] lane_a;
+  // Only the products of lane 0 are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0][SumW-1:0] prod_sum_q;
   logic [Lanes-1:0][SumW-1:0] prod_carry_q;
-
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    lor_booth_mul #(
-        .AW(SampleOpW),
-        .BW(DfeW)
-    ) u_mul (
-        .a_i(SampleOpW'(signed'(lane_x[l]))),
-        .b_i(lane_tap[l]),
-        .sum_o(prod_sum[l]),
-        .carry_o(prod_carry[l])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_sum_q   <= '0;
-      prod_carry_q <= '0;
-    end else begin
-      prod_sum_q   <= prod_sum;
-      prod_carry_q <= prod_carry;
-    end
-  end
-
-  // Look-ahead sum of taps 2 to 24
-  logic first_slot;
-  logic [AccRows-1:0][SumW-1:0] acc_rows;
-  logic [SumW-1:0] acc_sum;
-  logic [SumW-1:0] acc_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SumW-1:0] acc_sum_q;
   logic [SumW-1:0] acc_carry_q;
+  logic first_slot;
 
-  assign first_slot = tb_slot_i == SlotW'(1);
-
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      acc_rows[2*l]   = prod_sum_q[l];
-      acc_rows[2*l+1] = prod_carry_q[l];
-    end
-    if (first_slot) begin
-      acc_rows[0] = '0;
-      acc_rows[1] = '0;
-      acc_rows[AccRows-2] = '0;
-      acc_rows[AccRows-1] = '0;
-    end else begin
-      acc_rows[AccRows-2] = acc_sum_q;
-      acc_rows[AccRows-1] = acc_carry_q;
-    end
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    assign lane_a[l] = SampleOpW'(signed'(lane_x[l]));
   end
 
-  lor_ffe_csa #(
-      .Rows (AccRows),
-      .Width(SumW)
-  ) u_acc (
-      .rows_i (acc_rows),
-      .sum_o  (acc_sum),
-      .carry_o(acc_carry)
+  // Lane 0 spends its slot-0 product on tap 1, which closes the loop below
+  lor_booth_lanes #(
+      .Lanes(Lanes),
+      .AW(SampleOpW),
+      .BW(DfeW),
+      .SkipFirst(Lanes'(1))
+  ) u_lanes (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slot_i(tb_slot_i),
+      .a_i(lane_a),
+      .b_i(lane_tap),
+      .prod_sum_o(prod_sum_q),
+      .prod_carry_o(prod_carry_q),
+      .acc_sum_o(acc_sum_q),
+      .acc_carry_o(acc_carry_q)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_sum_q   <= '0;
-      acc_carry_q <= '0;
-    end else begin
-      acc_sum_q   <= acc_sum;
-      acc_carry_q <= acc_carry;
-    end
-  end
+  assign first_slot = tb_slot_i == SlotW'(1);
 
   // Close with tap 1 and the rounding half, keep rnd(R, 9)
   logic [CloseRows-1:0][SumW-1:0] close_rows;

@@ -5,6 +5,8 @@ bind lor_afe_if lor_afe_if_chk u_afe_if_chk (
     .slot_i(slot_q),
     .phase_i(phase_q),
     .strobe_i(strobe_q),
+    .edge_copies_match_i(capture_edge_q == strobe_q && deskew_edge_q == {NumPairs{strobe_q}} &&
+                         line_edge_q == {(NumPairs * LineGroups) {strobe_q}}),
     .run_i(run_q),
     .adc_s0_i(adc_s0_q),
     .deskew_valid_i(deskew_valid),

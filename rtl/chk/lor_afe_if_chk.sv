@@ -7,6 +7,7 @@ module lor_afe_if_chk
     input logic [SlotW-1:0] slot_i,
     input logic [PhaseW-1:0] phase_i,
     input logic strobe_i,
+    input logic edge_copies_match_i,
     input logic run_i,
     input logic [NumPairs-1:0][AdcW-1:0] adc_s0_i,
     input logic [NumPairs-1:0] deskew_valid_i,
@@ -53,6 +54,9 @@ module lor_afe_if_chk
   a_slot_wrap :
   assert property (@(posedge clk_i) disable iff (!active)
       slot_i == SlotW'(SlotsPerSym - 1) |=> slot_i == '0);
+
+  a_edge_copies :
+  assert property (@(posedge clk_i) disable iff (!active) edge_copies_match_i);
 
   a_strobe_slot :
   assert property (@(posedge clk_i) disable iff (!active)

@@ -4,6 +4,8 @@ bind lor_rxfront lor_rxfront_chk u_rxfront_chk (
     .rst_ni(rst_ni),
     .tb_i(tb_i),
     .idle_i(idle),
+    .restart_i(seq_rxf_restart_i),
+    .gain_init_i(cfg_i.gain_init),
     .loop_i(seq_rxf_loop_i),
     .qualify_i(slc_rxf_qualify_i),
     .clip_i(clip),

@@ -6,6 +6,8 @@ module lor_rxfront_chk
     input logic rst_ni,
     input timebase_t tb_i,
     input logic idle_i,
+    input logic restart_i,
+    input logic [GainW-1:0] gain_init_i,
     input loop_ctrl_t loop_i,
     input logic [NumPairs-1:0] qualify_i,
     input logic [NumPairs-1:0] clip_i,
@@ -73,31 +75,41 @@ module lor_rxfront_chk
     // Loop states move only when their enables allow
     a_gain_hold :
     assert property (@(posedge clk_i) disable iff (!active)
-        !(tb_i.win_edge && (idle_i || (loop_i.gain && qualify_i[p])))
+        !(tb_i.win_edge && (idle_i || restart_i || (loop_i.gain && qualify_i[p])))
         |=> $stable(
         gain_acc_i[p]
     ));
 
     a_blw_hold :
     assert property (@(posedge clk_i) disable iff (!active)
-        !(tb_i.win_edge && loop_i.blw && qualify_i[p]) |=> $stable(
+        !(tb_i.win_edge && (restart_i || (loop_i.blw && qualify_i[p]))) |=> $stable(
         blw_acc_i[p]
     ));
 
     a_pga_hold :
     assert property (@(posedge clk_i) disable iff (!active)
-        !(tb_i.win_edge && loop_i.agc) |=> $stable(
+        !(tb_i.win_edge && (restart_i || loop_i.agc)) |=> $stable(
         pga_i[p]
     ));
 
     a_pga_step :
-    assert property (@(posedge clk_i) disable iff (!active) tb_i.win_edge |=> pga_i[p] == $past(
+    assert property (@(posedge clk_i) disable iff (!active)
+        tb_i.win_edge && !restart_i |=> pga_i[p] == $past(
         pga_i[p]
     ) || pga_i[p] == $past(
         pga_i[p]
     ) + 1'b1 || pga_i[p] == $past(
         pga_i[p]
     ) - 1'b1);
+
+    // Restart clear
+    a_restart_clear :
+    assert property (@(posedge clk_i) disable iff (!active)
+        tb_i.win_edge && restart_i
+        |=> pga_i[p] == PgaW'(32) && blw_acc_i[p] == '0
+        && gain_acc_i[p] == {$past(
+        gain_init_i
+    ), GainFracW'(0)});
 
     // FFE input changes only at the window edge
     a_ffe_x_hold :

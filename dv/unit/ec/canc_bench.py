@@ -8,7 +8,6 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from canc_model import COEF_W, EST_W, GUARD, PHASES, SLOTS, TX_W, Canceller, to_signed
 
 NUM_PAIRS = 4
-TX_REG_AGE = 11
 # The estimate of window n is held in window n + 4
 EST_DELAY = 4
 
@@ -48,11 +47,14 @@ class CancBench:
             self.port_wen = dut.lms_nx_wen_i
             self.port_line = dut.afe_nx_txline_s0_i
         self.line_depth = len(self.port_line) // (NUM_PAIRS * TX_W)
-        full = self.line_depth - TX_REG_AGE == 224
+        # The regressor age moves with the FFE main tap, so only the full
+        # line is longer than 224 ages
+        full = self.line_depth > 224
         if unit == "ec":
             self.num_canc = NUM_PAIRS
             taps = 224 if full else 32
-            make = lambda: Canceller(taps, 32 if full else 8, 18, 12, 4, 0,
+            # Tail taps weigh 2^2 head LSBs (k = 2)
+            make = lambda: Canceller(taps, 32 if full else 8, 18, 12, 2, 0,
                                      (taps // 3 + PHASES) // PHASES)
             self.aggressor = list(range(NUM_PAIRS))
         else:

@@ -12,10 +12,10 @@ UNIT_ENV = {"PYTHONPATH": str(lorsim.DV / "unit" / "ec") + ":" + str(lorsim.DV)}
 
 def run_unit(unit, size, test_module):
     defines = {"LOR_REDUCED": 1} if size == "reduced" else {}
-    sources = SOURCES + [RTL / f"{unit}.sv", RTL / "chk" / f"{unit}_chk.sv",
-                         RTL / "chk" / f"{unit}_bind.sv"]
-    # Only this unit's checker is compiled, because the shared checker list also
-    # binds into units that this bench does not build.
+    sources = SOURCES + [RTL / f"{unit}.sv", RTL / "chk" / "lor_canc_chk.sv",
+                         RTL / "chk" / "lor_canc_bind.sv"]
+    # Only the canceller checker is compiled, because the shared checker list
+    # also binds into units that this bench does not build.
     lorsim.run(f"{unit}_{size}", unit, test_module, sources=sources, defines=defines,
                checkers=False, extra_env=UNIT_ENV)
 

@@ -15,6 +15,13 @@ def rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift if shift else value
 
 
+def rs(value, shift):
+    """Rounds half away from zero."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1)) - int(value < 0)) >> shift
+
+
 class FrontModel:
     """Steps one window at a time.
 
@@ -55,11 +62,14 @@ class FrontModel:
     def gain(self, t, p):
         return self.gain_acc[t][p] >> 8
 
+    def junction_gain(self, t, p):
+        return self.gain_acc[t][p] >> 4
+
     def ffe_x(self, t, p):
         if t - 2 not in self.resid:
             return 0
-        product = self.resid[t - 2][p] * self.gain(t - 1, p)
-        return sat(rnd(product, 12), 10)
+        product = self.resid[t - 2][p] * self.junction_gain(t - 1, p)
+        return sat(rnd(product, 13), 13)
 
     def pcs(self, t):
         """Lane outputs (valid, soft, dec, erasure) held in window t."""
@@ -104,6 +114,8 @@ class FrontModel:
         out["clip_count"] = list(self.clip_count[t])
         out["clip_event"] = int(self.clip_any.get(t - 1, False))
         out["gain"] = [self.gain(t, p) for p in range(NUM_PAIRS)]
+        out["gain_acc"] = list(self.gain_acc[t])
+        out["blw_acc"] = list(self.blw_acc[t])
         return out
 
     def capture(self, n, adc, tx, lpi, data_start):
@@ -166,14 +178,16 @@ class FrontModel:
         for p in range(NUM_PAIRS):
             acc = self.gain_acc[t][p]
             err = win["err"][p]
-            if win["state"] == 0:
+            if win["state"] == 0 or win["restart"]:
                 acc = cfg["gain_init"] << 8
             elif win["gain_en"] and win["qualify"][p]:
-                acc -= (err * win["unreduced"][p]) >> cfg["gain_shift"]
+                acc -= rs(err * win["unreduced"][p], cfg["gain_shift"])
                 acc = max(0, min((1 << 24) - 1, acc))
             gain_next.append(acc)
             wacc = self.blw_acc[t][p]
-            if win["blw_en"] and win["qualify"][p]:
+            if win["restart"]:
+                wacc = 0
+            elif win["blw_en"] and win["qualify"][p]:
                 wacc = sat(wacc + (err << cfg["blw_shift"]), 32)
             blw_next.append(wacc)
         self.gain_acc[t + 1] = gain_next
@@ -181,7 +195,11 @@ class FrontModel:
 
         # AGC
         pga = list(self.pga[t])
-        if win["agc_en"]:
+        if win["restart"]:
+            pga = [32] * NUM_PAIRS
+            self.block = 0
+            self.peak = [0] * NUM_PAIRS
+        elif win["agc_en"]:
             last = self.block == 255
             for p in range(NUM_PAIRS):
                 peak = max(self.peak[p], abs(adc[p]))

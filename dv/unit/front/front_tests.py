@@ -96,6 +96,7 @@ class Stimulus:
                 self.scale = r.choice([1, 4, 64])
         if r.random() < 0.01:
             self.clip_rate = 0.0 if self.agc_only else r.choice([0.0, 0.0, 0.002, 0.05])
+        restart = int(r.random() < (0.001 if self.agc_only else 0.004))
         est_range = (1 << 26) // (self.scale * self.scale)
         valid = [int(t >= 9)] * NUM_PAIRS
         if self.bubbles and t >= 9 and r.random() < 0.01:
@@ -110,6 +111,7 @@ class Stimulus:
         return {
             "cfg": dict(self.cfg),
             "state": self.state,
+            "restart": restart,
             "agc_en": self.agc_en,
             "gain_en": self.gain_en,
             "blw_en": self.blw_en,
@@ -138,6 +140,7 @@ def drive_window(dut, win):
     dut.cfg_agc_low_i.value = cfg["agc_low"]
     dut.cfg_clip_hold_i.value = cfg["clip_hold"]
     dut.seq_state_i.value = win["state"]
+    dut.seq_restart_i.value = win["restart"]
     dut.seq_agc_i.value = win["agc_en"]
     dut.seq_gain_i.value = win["gain_en"]
     dut.seq_blw_i.value = win["blw_en"]
@@ -163,7 +166,7 @@ def zero_inputs(dut):
     for name in ["afe_adc_i", "pcs_tx_i", "pcs_lpi_i", "pcs_data_start_i", "cfg_skew_i",
                  "cfg_pair_map_i", "cfg_polarity_i", "cfg_gain_init_i", "cfg_gain_shift_i",
                  "cfg_blw_shift_i", "cfg_agc_high_i", "cfg_agc_low_i", "cfg_clip_hold_i",
-                 "seq_state_i", "seq_agc_i", "seq_gain_i", "seq_blw_i", "ec_est_i", "nx_est_i",
+                 "seq_state_i", "seq_restart_i", "seq_agc_i", "seq_gain_i", "seq_blw_i", "ec_est_i", "nx_est_i",
                  "slc_soft_i", "slc_dec_i", "slc_erasure_i", "slc_valid_i", "slc_err_i",
                  "slc_unreduced_i", "slc_qualify_i"]:
         getattr(dut, name).value = 0
@@ -182,12 +185,15 @@ def seen_outputs(dut, tx_depth):
         "pcs": (bool(int(dut.pcs_rx_valid_o.value)), unpack(dut.pcs_rx_soft_o.value, 4, 14),
                 unpack(dut.pcs_rx_dec_o.value, 4, 5),
                 unpack(dut.pcs_rx_erasure_o.value, 4, 1, signed=False)),
-        "ffe_x": unpack(dut.ffe_x_o.value, 4, 10),
+        "ffe_x": unpack(dut.ffe_x_o.value, 4, 13),
         "pga": unpack(dut.pga_o.value, 4, 6, signed=False),
         "clip_block": unpack(dut.clip_block_o.value, 4, 1, signed=False),
         "clip_count": unpack(dut.clip_count_o.value, 4, 16, signed=False),
         "clip_event": int(dut.clip_event_o.value),
         "gain": unpack(dut.gain_o.value, 4, 16, signed=False),
+        # Loop accumulators, read through the hierarchy so a one-LSB step shows
+        "gain_acc": unpack(dut.u_rxfront.gain_acc.value, 4, 24, signed=False),
+        "blw_acc": unpack(dut.u_rxfront.blw_acc.value, 4, 32),
     }
 
 
@@ -212,8 +218,8 @@ def tally(counts, exp, model, t):
         bump("pcs_negated_min", any(cfg["polarity"][i] and soft[i] == 8191 for i in range(4)))
         bump("pcs_deep_skew", max(cfg["skew"]) >= 12)
         bump("pcs_extra_entry", any(u > min(d, 12) + 1 for u, d in zip(model.unread, cfg["skew"])))
-    bump("ffe_x_inner", any(-512 < x < 511 and x != 0 for x in exp["ffe_x"]))
-    bump("ffe_x_sat", any(x in (-512, 511) for x in exp["ffe_x"]))
+    bump("ffe_x_inner", any(-4096 < x < 4095 and x != 0 for x in exp["ffe_x"]))
+    bump("ffe_x_sat", any(x in (-4096, 4095) for x in exp["ffe_x"]))
     bump("clip_block", any(exp["clip_block"]))
     bump("clip_free", not any(exp["clip_block"]))
     if t >= 0:
@@ -224,6 +230,21 @@ def tally(counts, exp, model, t):
         bump("pga_up", any(a > b for a, b in zip(model.pga[t], model.pga[t - 1])))
         bump("pga_down", any(a < b for a, b in zip(model.pga[t], model.pga[t - 1])))
         bump("skew_change", t - 2 in model.cfg and model.cfg[t - 1]["skew"] != model.cfg[t - 2]["skew"])
+    if t >= 1:
+        # Cases where rounding half away from zero differs from rnd() and floor
+        win = model.slc[t - 1]
+        shift = win["cfg"]["gain_shift"]
+        if win["state"] != 0 and not win["restart"] and win["gain_en"] and shift > 0:
+            for p in range(4):
+                product = win["err"][p] * win["unreduced"][p]
+                half = product % (1 << shift) == 1 << (shift - 1)
+                bump("gain_negative_half", win["qualify"][p] and half and product < 0)
+                bump("gain_positive_half", win["qualify"][p] and half and product > 0)
+        if win["restart"]:
+            moved = (model.gain_acc[t - 1] != model.gain_acc[t]
+                     or model.blw_acc[t - 1] != [0] * 4 or model.pga[t - 1] != [32] * 4)
+            bump("restart_clear", moved)
+            bump("restart_in_agc", moved and win["agc_en"] and model.pga[t - 1] != [32] * 4)
 
 
 async def run_segment(dut, stim, windows, tx_depth, counts):
@@ -318,5 +339,6 @@ async def random_windows_with_resets(dut):
     dut._log.info("checked fields: %s", counts)
     for key in ["pcs_valid", "pcs_negated_min", "pcs_deep_skew", "pcs_extra_entry", "ffe_x_inner", "ffe_x_sat",
                 "clip_block", "clip_free", "gain_moved", "gain_clamped", "blw_moved",
-                "blw_saturated", "pga_up", "pga_down", "skew_change"]:
+                "blw_saturated", "pga_up", "pga_down", "skew_change", "gain_negative_half",
+                "gain_positive_half", "restart_clear", "restart_in_agc"]:
         assert counts.get(key, 0) >= 3, f"case {key} seen {counts.get(key, 0)} times"

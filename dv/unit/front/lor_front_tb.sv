@@ -39,6 +39,7 @@ module lor_front_tb
 
     // Sequencer
     input logic [3:0] seq_state_i,
+    input logic seq_restart_i,
     input logic seq_agc_i,
     input logic seq_gain_i,
     input logic seq_blw_i,
@@ -125,6 +126,7 @@ module lor_front_tb
       .tb_i(tb),
       .cfg_i(cfg),
       .seq_rxf_state_i(seq_state_e'(seq_state_i)),
+      .seq_rxf_restart_i(seq_restart_i),
       .seq_rxf_loop_i(loop),
       .afe_rxf_adc_s0_i(adc_s0_o),
       .ec_rxf_est_s4_i(ec_est_i),

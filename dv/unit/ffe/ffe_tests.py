@@ -1,0 +1,213 @@
+"""lor_ffe against a cycle model written from the FFE and Slot table sections."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+PAIRS = 4
+TAPS = 16
+MAIN_TAP = 4
+PRE_TAP = MAIN_TAP - 1
+MAIN_VALUE = 4096
+GUARD = 8
+REG_W = 22
+COEF_W = 26
+X_W = 13
+SOFT_W = 14
+SOFT_SHIFT = 12
+LINE_DEPTH = TAPS + 3
+# Reduced size: echo slot classes of 11, 11 and 10 taps, FFE from pair lane 2 on
+ECHO_CLASS = (11, 11, 10)
+FFE_CLASS_FIRST = (0, 5, 10)
+FFE_LMS_BASE = 2
+SLOTS = 3
+PHASES = 4
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sat(value, width):
+    top = (1 << (width - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def pack(values, width):
+    word = 0
+    for i, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (i * width)
+    return word
+
+
+def unpack(word, count, width):
+    word = int(word)
+    return [to_signed(word >> (i * width), width) for i in range(count)]
+
+
+def lane_tap(lane, phase, slot):
+    """FFE tap at update-port lane `lane` in a phase and slot, or None."""
+    position = PHASES * (FFE_LMS_BASE + lane) + phase
+    if position < ECHO_CLASS[slot]:
+        return None
+    return FFE_CLASS_FIRST[slot] + position - ECHO_CLASS[slot]
+
+
+def slot_class(tap):
+    return 0 if tap < 5 else 1 if tap < 10 else 2
+
+
+class FfeModel:
+    """Coefficient registers, input history and the window sums of every pair."""
+
+    def __init__(self):
+        self.coef = [[0] * TAPS for _ in range(PAIRS)]
+        for pair in range(PAIRS):
+            self.coef[pair][MAIN_TAP] = MAIN_VALUE << GUARD
+        self.x = [dict() for _ in range(PAIRS)]
+        self.y = [dict() for _ in range(PAIRS)]
+
+    def register(self, pair, tap, ref_pair):
+        if tap == PRE_TAP and pair == ref_pair:
+            return 0
+        return self.coef[pair][tap]
+
+    def xf(self, pair, n):
+        return self.x[pair].get(n, 0)
+
+    def read_slot(self, window, slot, ref_pair):
+        """The lanes of slot `slot` in window n + 6 add class `slot` of y(n)."""
+        n = window - 6
+        for pair in range(PAIRS):
+            part = 0
+            for tap in range(TAPS):
+                if slot_class(tap) == slot:
+                    stated = self.register(pair, tap, ref_pair) >> GUARD
+                    part += stated * self.xf(pair, n - tap)
+            self.y[pair][n] = self.y[pair].get(n, 0) + part
+
+    def soft(self, pair, window):
+        n = window - 8
+        return sat(rnd(self.y[pair].get(n, 0), SOFT_SHIFT), SOFT_W)
+
+    def write(self, pair, tap, word):
+        if tap != MAIN_TAP:
+            self.coef[pair][tap] = to_signed(word, REG_W)
+
+    def pin(self, ref_pair):
+        self.coef[ref_pair][PRE_TAP] = 0
+
+
+@cocotb.test()
+async def random_windows(dut):
+    rng = random.Random(7)
+    lanes = len(dut.coef_i) // (PAIRS * COEF_W)
+    assert lanes == 2, f"{lanes} FFE update lanes, the reduced build has 2"
+    model = FfeModel()
+    counts = {}
+
+    def bump(key, hit=True):
+        counts[key] = counts.get(key, 0) + int(bool(hit))
+
+    for name in ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "ref_pair_i", "x_i",
+                 "coef_i", "wen_i"]:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+
+    ref_pair = 0
+    scale = 1
+    write_rate = 0.3
+    windows = 3000
+    for window in range(windows):
+        phase = window % PHASES
+        if rng.random() < 0.005:
+            ref_pair = rng.randrange(PAIRS)
+            bump("ref_change")
+        if rng.random() < 0.01:
+            scale = rng.choice([1, 1, 8, 512])
+            write_rate = rng.choice([0.0, 0.3, 0.9])
+        for pair in range(PAIRS):
+            if rng.random() < 0.02:
+                value = rng.choice([-(1 << (X_W - 1)), (1 << (X_W - 1)) - 1])
+            else:
+                top = (1 << (X_W - 1)) // scale
+                value = rng.randrange(-top, top)
+            model.x[pair][window] = value
+
+        for slot in range(SLOTS):
+            await FallingEdge(dut.clk)
+            dut.tb_run_i.value = 1
+            dut.tb_win_edge_i.value = int(slot == SLOTS - 1)
+            dut.tb_slot_i.value = slot
+            dut.tb_phase_i.value = phase
+            dut.ref_pair_i.value = ref_pair
+            dut.x_i.value = pack([model.xf(p, window - 6) for p in range(PAIRS)], X_W)
+
+            # Writes go to the tap that the lane showed one window earlier
+            writes = {}
+            for pair in range(PAIRS):
+                for lane in range(lanes):
+                    tap = lane_tap(lane, (phase - 1) % PHASES, slot)
+                    if tap is not None and rng.random() < write_rate:
+                        bits = rng.randrange(GUARD, REG_W)
+                        writes[(pair, lane)] = (tap, rng.randrange(-(1 << bits), 1 << bits))
+            dut.wen_i.value = pack([int((p, l) in writes) for p in range(PAIRS)
+                                    for l in range(lanes)], 1)
+            dut.coef_i.value = pack([writes.get((p, l), (0, 0))[1] for p in range(PAIRS)
+                                     for l in range(lanes)], COEF_W)
+            await ReadOnly()
+
+            # Update port reads
+            shown = unpack(dut.coef_o.value, PAIRS * lanes, COEF_W)
+            for pair in range(PAIRS):
+                for lane in range(lanes):
+                    tap = lane_tap(lane, phase, slot)
+                    expected = 0 if tap is None else model.register(pair, tap, ref_pair)
+                    seen = shown[pair * lanes + lane]
+                    assert seen == expected, (
+                        f"window {window} slot {slot} pair {pair} lane {lane} tap {tap}: "
+                        f"read {seen}, expected {expected}")
+                    if tap == PRE_TAP:
+                        bump("pinned_read" if pair == ref_pair else "precursor_read", seen != 0
+                             or pair == ref_pair)
+
+            # Soft values and the regressor line
+            soft = unpack(dut.soft_o.value, PAIRS, SOFT_W)
+            line = int(dut.xline_o.value)
+            for pair in range(PAIRS):
+                expected = model.soft(pair, window)
+                assert soft[pair] == expected, (
+                    f"window {window} slot {slot} pair {pair}: soft {soft[pair]}, "
+                    f"expected {expected}")
+                ages = unpack(line >> (pair * LINE_DEPTH * X_W), LINE_DEPTH, X_W)
+                for age in range(LINE_DEPTH):
+                    assert ages[age] == model.xf(pair, window - 6 - age), (
+                        f"window {window} pair {pair}: line age {age} holds {ages[age]}")
+                if slot == 0:
+                    bump("soft_saturated", abs(expected) >= (1 << (SOFT_W - 1)) - 1)
+                    bump("soft_inner", 0 < abs(expected) < (1 << (SOFT_W - 1)) - 1)
+
+            # Lanes read this slot, then the writes land at the edge
+            model.read_slot(window, slot, ref_pair)
+            for (pair, lane), (tap, word) in writes.items():
+                model.write(pair, tap, word)
+                bump(f"write_tap_{tap}")
+            model.pin(ref_pair)
+
+    dut._log.info("cases: %s", counts)
+    for key in ["ref_change", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
+            f"write_tap_{tap}" for tap in range(TAPS)]:
+        assert counts.get(key, 0) >= 3, f"case {key} seen {counts.get(key, 0)} times"
