@@ -4,9 +4,11 @@
 // saturating count of impulse errors. The square is formed in slot 0, the sum
 // is reduced and its low half added in slot 1, and the high half is added at
 // the window edge, so no stage carries more than a 21-bit add. The MSE status
-// is a decode of the held sum.
+// is a decode of the held sum, and the SNR follows it one window later through
+// a leading-one detector and two log tables.
 module lor_mon
   import lor_pkg::*;
+  import lor_mon_log_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -17,8 +19,15 @@ module lor_mon
     input loop_ctrl_t seq_mon_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] ec_mon_coef_i,
     output logic [NumPairs-1:0][31:0] mon_csr_mse_o,
-    output logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o
+    output logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o,
+    output logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_o,
+    output logic mon_csr_diag_busy_o,
+    output logic [7:0] mon_csr_diag_tap_o,
+    output logic [DiagAmpW-1:0] mon_csr_diag_amplitude_o,
+    output logic [DiagDistW-1:0] mon_csr_diag_distance_o,
+    output irq_events_t mon_csr_irq_o
 );
 
   // The sum is worked one bit wider than the register to see the overflow,
@@ -37,6 +46,8 @@ module lor_mon
   assign window_load = tb_i.win_edge & tb_i.run;
   assign square_load = tb_i.run & (tb_i.slot == 2'd0);
   assign low_load = tb_i.run & (tb_i.slot == 2'd1);
+
+  logic [NumPairs-1:0] impulse_seen;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     logic signed [ErrW-1:0] err;
@@ -153,7 +164,8 @@ module lor_mon
     logic [ClipCountW-1:0] impulse_q;
     logic impulse_step;
 
-    assign impulse_step = update & slc_mon_out_s9_i[p].impulse & ~&impulse_q;
+    assign impulse_seen[p] = update & slc_mon_out_s9_i[p].impulse;
+    assign impulse_step = impulse_seen[p] & ~&impulse_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -166,6 +178,102 @@ module lor_mon
     end
 
     assign mon_csr_impulse_count_o[p] = impulse_q;
+
+    // SNR: the MSE is registered in slot 0, its leading one and the six bits
+    // below it in slot 1, and the table sum at the window edge
+    logic [MseW-1:0] mse_q;
+    logic [LogExpW-1:0] exponent;
+    logic [LogIndexW-1:0] index;
+    logic [LogExpW-1:0] exponent_q;
+    logic [LogIndexW-1:0] index_q;
+    logic zero_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mse_q <= '0;
+      end else if (square_load) begin
+        mse_q <= mon_csr_mse_o[p];
+      end
+    end
+
+    always_comb begin
+      exponent = '0;
+      for (int b = 1; b < MseW; b++) begin
+        if (mse_q[b]) exponent = LogExpW'(b);
+      end
+    end
+
+    assign index = LogIndexW'((mse_q << (LogExpW'(MseW - 1) - exponent)) >> (MseW - 1 - LogIndexW));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        exponent_q <= '0;
+        index_q <= '0;
+        zero_q <= 1'b1;
+      end else if (low_load) begin
+        exponent_q <= exponent;
+        index_q <= index;
+        zero_q <= mse_q == '0;
+      end
+    end
+
+    logic signed [LogW+1:0] snr_diff;
+    logic [SnrW-1:0] snr_q;
+
+    assign snr_diff = (LogW + 2)'(SnrReference) - (LogW + 2)'(log_exponent(
+        exponent_q
+    )) - (LogW + 2)'(log_mantissa(
+        index_q
+    ));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snr_q <= '1;
+      end else if (window_load) begin
+        if (zero_q) begin
+          snr_q <= '1;
+        end else if (snr_diff < 0) begin
+          snr_q <= '0;
+        end else begin
+          snr_q <= SnrW'(snr_diff);
+        end
+      end
+    end
+
+    assign mon_csr_snr_o[p] = snr_q;
+  end
+
+  // Cable diagnostics
+  logic diag_done;
+
+  lor_mon_diag u_diag (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tb_i(tb_i),
+      .cfg_i(cfg_i),
+      .ec_mon_coef_i(ec_mon_coef_i),
+      .mon_csr_diag_busy_o(mon_csr_diag_busy_o),
+      .mon_csr_diag_tap_o(mon_csr_diag_tap_o),
+      .mon_csr_diag_amplitude_o(mon_csr_diag_amplitude_o),
+      .mon_csr_diag_distance_o(mon_csr_diag_distance_o),
+      .mon_csr_diag_done_o(diag_done)
+  );
+
+  // Interrupt events, high in the slot-0 cycle after the edge
+  logic impulse_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      impulse_event_q <= 1'b0;
+    end else begin
+      impulse_event_q <= window_load & (|impulse_seen);
+    end
+  end
+
+  always_comb begin
+    mon_csr_irq_o = '0;
+    mon_csr_irq_o.impulse = impulse_event_q;
+    mon_csr_irq_o.diag_done = diag_done;
   end
 
 endmodule

@@ -1,129 +1,89 @@
-// Mueller-Muller timing loop
+// Timing loop
 //
-// We run the detector on the reference pair only and feed a proportional and
-// integral loop into a 28-bit phase accumulator, whose bits 23 to 14 go to the
-// AFE. The two detector products are formed in slot 0, subtracted and scaled
-// in slot 1 and added into the loop state at the window edge, so a detector
-// value from window T moves the phase held in window T + 1.
+// We run the detector on the reference pair only. It correlates the previous
+// slicer error with the sign of the current symbol against a programmable
+// first-precursor target, so the postcursor ISI that the DFE removes never
+// enters it. A proportional and integral loop feeds a 28-bit phase accumulator
+// whose bits 23 to 14 go to the AFE, and a detector value from window T moves
+// the phase held in window T + 1.
 module lor_ted
   import lor_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // The round phase and most configuration fields are not used here
+    // The round phase, most configuration fields and most slicer fields are not used here
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     input loop_ctrl_t seq_ted_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_ted_out_s9_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [NumPairs-1:0][SoftW-1:0] ffe_ted_soft_s8_i,
+    input logic seq_ted_restart_i,
     input logic [NumPairs-1:0] slc_ted_qualify_i,
     output logic [PhaseCodeW-1:0] ted_afe_phase_o
 );
 
+  // Target weight and error weight of the detector
+  localparam int unsigned TargetShift = 7;
+  localparam int unsigned ErrShift = 9;
+
   logic window_load;
-  logic product_load;
   logic detect_load;
+  logic step_load;
 
-  assign window_load  = tb_i.win_edge & tb_i.run;
-  assign product_load = tb_i.run & (tb_i.slot == 2'd0);
-  assign detect_load  = tb_i.run & (tb_i.slot == 2'd1);
+  assign window_load = tb_i.win_edge & tb_i.run;
+  assign detect_load = tb_i.run & (tb_i.slot == 2'd0);
+  assign step_load   = tb_i.run & (tb_i.slot == 2'd1);
 
-  // Symbol history per pair
-  logic [NumPairs-1:0][SoftW-1:0] soft_s9;
-  logic [NumPairs-1:0][SoftW-1:0] soft_s10;
-  logic [NumPairs-1:0][SoftW-1:0] rebuilt_s10;
+  // Reference pair and the previous error of every pair. All four are kept so
+  // that a change of REF_PAIR pairs the new symbol with the new pair's error.
+  logic [PairIdxW-1:0] ref_pair;
+  logic [NumPairs-1:0][ErrW-1:0] err_prev_q;
+  logic signed [ErrW-1:0] err_prev;
+  logic symbol_negative;
+
+  assign ref_pair = cfg_i.ref_pair;
+  assign err_prev = err_prev_q[ref_pair];
+  assign symbol_negative = slc_ted_out_s9_i[ref_pair].rebuilt[SoftW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      soft_s9 <= '0;
-      soft_s10 <= '0;
-      rebuilt_s10 <= '0;
+      err_prev_q <= '0;
     end else if (window_load) begin
-      soft_s9  <= ffe_ted_soft_s8_i;
-      soft_s10 <= soft_s9;
       for (int p = 0; p < NumPairs; p++) begin
-        rebuilt_s10[p] <= slc_ted_out_s9_i[p].rebuilt;
+        err_prev_q[p] <= slc_ted_out_s9_i[p].err;
       end
     end
   end
 
-  // Reference pair
-  logic [PairIdxW-1:0] ref_pair;
-  logic signed [SoftW-1:0] soft_now;
-  logic signed [SoftW-1:0] soft_old;
-  logic signed [SoftW-1:0] rebuilt_now;
-  logic signed [SoftW-1:0] rebuilt_old;
+  // Detector
+  logic signed [TedW-1:0] target;
+  logic signed [TedW-1:0] err_term;
+  logic signed [TedW-1:0] ted_q;
 
-  assign ref_pair = cfg_i.ref_pair;
-  assign soft_now = soft_s9[ref_pair];
-  assign soft_old = soft_s10[ref_pair];
-  assign rebuilt_now = slc_ted_out_s9_i[ref_pair].rebuilt;
-  assign rebuilt_old = rebuilt_s10[ref_pair];
-
-  // Detector products
-  logic [TedW-1:0] lead_sum;
-  logic [TedW-1:0] lead_carry;
-  logic [TedW-1:0] lag_sum;
-  logic [TedW-1:0] lag_carry;
-
-  lor_booth_mul #(
-      .AW(SoftW),
-      .BW(SoftW)
-  ) u_lead_mul (
-      .a_i(soft_now),
-      .b_i(rebuilt_old),
-      .sum_o(lead_sum),
-      .carry_o(lead_carry)
-  );
-
-  lor_booth_mul #(
-      .AW(SoftW),
-      .BW(SoftW)
-  ) u_lag_mul (
-      .a_i(soft_old),
-      .b_i(rebuilt_now),
-      .sum_o(lag_sum),
-      .carry_o(lag_carry)
-  );
-
-  logic [TedW-1:0] lead_sum_q;
-  logic [TedW-1:0] lead_carry_q;
-  logic [TedW-1:0] lag_sum_q;
-  logic [TedW-1:0] lag_carry_q;
+  assign target   = TedW'({cfg_i.ted_target, TargetShift'(0)});
+  assign err_term = TedW'(err_prev) <<< ErrShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_sum_q <= '0;
-      lead_carry_q <= '0;
-      lag_sum_q <= '0;
-      lag_carry_q <= '0;
-    end else if (product_load) begin
-      lead_sum_q <= lead_sum;
-      lead_carry_q <= lead_carry;
-      lag_sum_q <= lag_sum;
-      lag_carry_q <= lag_carry;
+      ted_q <= '0;
+    end else if (detect_load) begin
+      ted_q <= symbol_negative ? target + err_term : target - err_term;
     end
   end
 
-  // Detector output and loop steps. The difference of two 14 x 14 products
-  // always fits in 28 bits, so the modulo sum of the carry-save rows is exact.
-  // The gain shifts sit behind the add in this cycle to keep the loop update
-  // at the window edge down to one add and the saturation.
-  logic signed [TedW-1:0] ted;
+  // Loop steps. The gain shifts sit in slot 1 to keep the loop update at the
+  // window edge down to one add and the saturation.
   logic signed [TedIntW-1:0] integ_step_q;
   logic [PhaseAccW-1:0] prop_step_q;
-
-  assign ted = lead_sum_q + lead_carry_q - lag_sum_q - lag_carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integ_step_q <= '0;
       prop_step_q  <= '0;
-    end else if (detect_load) begin
-      integ_step_q <= TedIntW'(ted) >>> cfg_i.ted_ki_shift;
-      prop_step_q  <= PhaseAccW'(ted >>> cfg_i.ted_kp_shift);
+    end else if (step_load) begin
+      integ_step_q <= TedIntW'(ted_q) >>> cfg_i.ted_ki_shift;
+      prop_step_q  <= PhaseAccW'(ted_q >>> cfg_i.ted_kp_shift);
     end
   end
 
@@ -156,6 +116,9 @@ module lor_ted
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      integ_q <= '0;
+      phase_q <= '0;
+    end else if (window_load && seq_ted_restart_i) begin
       integ_q <= '0;
       phase_q <= '0;
     end else if (loop_update) begin

@@ -11,7 +11,9 @@ module lor_mon_chk
     input loop_ctrl_t seq_mon_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
     input logic [NumPairs-1:0][31:0] mon_csr_mse_o,
-    input logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o
+    input logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o,
+    input logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_o,
+    input irq_events_t mon_csr_irq_o
 );
 
   // Checks start once a reset has been seen, so the unknown contents before
@@ -34,6 +36,23 @@ module lor_mon_chk
   logic window_load;
 
   assign window_load = tb_i.win_edge & tb_i.run;
+
+  // SNR from the log formula in real arithmetic
+  function automatic longint snr_of(longint mse);
+    longint exponent;
+    longint index;
+    longint value;
+    if (mse == 0) return 65535;
+    exponent = 0;
+    for (int b = 0; b < 32; b++) if (mse >= (longint'(1) <<< b)) exponent = longint'(b);
+    index = ((mse * 64) >>> exponent) - 64;
+    value = longint'($rtoi(2560.0 * $log10(64.0 * 64.0 * 85.0) + 0.5)) -
+        longint'($rtoi(2560.0 * $log10(2.0) * real'(exponent) + 0.5)) -
+        longint'($rtoi(2560.0 * $log10(1.0 + real'(index) / 64.0) + 0.5));
+    return (value < 0) ? 0 : value;
+  endfunction
+
+  logic [NumPairs-1:0] impulse_seen;
 
   // Reference sums kept in plain integer arithmetic. The expected counts are
   // flops loaded at the same edge as the unit's own, and both are compared in
@@ -60,15 +79,24 @@ module lor_mon_chk
       if (update && slc_mon_out_s9_i[p].impulse && count_q != CountMax) count_d = count_q + 1;
     end
 
+    longint snr_q;
+
+    assign impulse_seen[p] = update && slc_mon_out_s9_i[p].impulse;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         acc_q   <= 0;
         count_q <= 0;
+        snr_q   <= 65535;
       end else if (window_load) begin
         acc_q   <= acc_d;
         count_q <= count_d;
+        snr_q   <= snr_of(mse_expected);
       end
     end
+
+    a_snr_value :
+    assert property (@(posedge clk_i) disable iff (checks_off) longint'(mon_csr_snr_o[p]) == snr_q);
 
     a_mse_value :
     assert property (@(posedge clk_i) disable iff (checks_off) longint'(mon_csr_mse_o[p]) == mse_expected);
@@ -77,5 +105,18 @@ module lor_mon_chk
     assert property (@(posedge clk_i) disable iff (checks_off)
         longint'(mon_csr_impulse_count_o[p]) == count_q);
   end
+
+  // Impulse event in the cycle after the edge
+  a_irq_impulse :
+  assert property (@(posedge clk_i) disable iff (checks_off) mon_csr_irq_o.impulse == $past(
+      window_load && impulse_seen != '0
+  ));
+
+  a_irq_unused :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      mon_csr_irq_o.export_ready == 1'b0 && mon_csr_irq_o.data_mode == 1'b0 &&
+      mon_csr_irq_o.clip == 1'b0 && mon_csr_irq_o.state_change == 1'b0 &&
+      mon_csr_irq_o.mse_alarm == 1'b0 && mon_csr_irq_o.retrain == 1'b0 &&
+      mon_csr_irq_o.restart == 1'b0);
 
 endmodule

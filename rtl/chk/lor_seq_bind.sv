@@ -6,9 +6,15 @@ bind lor_seq lor_seq_chk u_lor_seq_chk (
     .cfg_i(cfg_i),
     .afe_seq_lpi_s0_i(afe_seq_lpi_s0_i),
     .afe_seq_data_start_s0_i(afe_seq_data_start_s0_i),
+    .mon_seq_mse_i(mon_seq_mse_i),
     .seq_all_state_o(seq_all_state_o),
     .seq_lms_group_o(seq_lms_group_o),
     .seq_all_loop_o(seq_all_loop_o),
+    .seq_all_restart_o(seq_all_restart_o),
     .seq_csr_export_ready_o(seq_csr_export_ready_o),
-    .seq_pcs_tx_mode_o(seq_pcs_tx_mode_o)
+    .seq_pcs_tx_mode_o(seq_pcs_tx_mode_o),
+    .seq_csr_mse_alarm_o(seq_csr_mse_alarm_o),
+    .seq_csr_restart_count_o(seq_csr_restart_count_o),
+    .seq_csr_retrain_count_o(seq_csr_retrain_count_o),
+    .seq_csr_irq_o(seq_csr_irq_o)
 );

@@ -10,11 +10,17 @@ module lor_seq_chk
     input csr_cfg_t cfg_i,
     input logic afe_seq_lpi_s0_i,
     input logic afe_seq_data_start_s0_i,
+    input logic [NumPairs-1:0][31:0] mon_seq_mse_i,
     input seq_state_e seq_all_state_o,
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_o,
     input loop_ctrl_t seq_all_loop_o,
+    input logic seq_all_restart_o,
     input logic seq_csr_export_ready_o,
-    input logic [1:0] seq_pcs_tx_mode_o
+    input logic [1:0] seq_pcs_tx_mode_o,
+    input logic [NumPairs-1:0] seq_csr_mse_alarm_o,
+    input logic [15:0] seq_csr_restart_count_o,
+    input logic [15:0] seq_csr_retrain_count_o,
+    input irq_events_t seq_csr_irq_o
 );
 
   // Checks start once a reset has been seen, so the unknown contents before
@@ -70,6 +76,29 @@ module lor_seq_chk
     return current inside {SeqAgc, SeqEcho, SeqFfe, SeqNext, SeqDfe, SeqRefresh};
   endfunction
 
+  function automatic logic is_adaptive(seq_state_e current);
+    return current inside {SeqEcho, SeqFfe, SeqNext, SeqDfe};
+  endfunction
+
+  function automatic logic [31:0] threshold_of(seq_state_e current, csr_cfg_t cfg);
+    unique case (current)
+      SeqEcho: return cfg.mse_threshold[ThreshEcho];
+      SeqFfe:  return cfg.mse_threshold[ThreshFfe];
+      SeqNext: return cfg.mse_threshold[ThreshNext];
+      SeqDfe:  return cfg.mse_threshold[ThreshDfe];
+      default: return '0;
+    endcase
+  endfunction
+
+  // All pairs below a threshold, in plain integer compares
+  function automatic logic all_below(logic [NumPairs-1:0][31:0] mse, logic [31:0] threshold);
+    logic below = 1'b1;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (longint'(mse[p]) >= longint'(threshold)) below = 1'b0;
+    end
+    return below;
+  endfunction
+
   // Windows spent in the current state, counted apart from the design. The
   // length check is dropped for a phase whose duration was reprogrammed.
   seq_state_e state_prev_q;
@@ -83,6 +112,21 @@ module lor_seq_chk
   assign duration = duration_of(state, cfg_i);
   assign length   = (duration == '0) ? (DurW + 1)'(1) : {1'b0, duration};
   assign entered  = (state != state_prev_q);
+
+  // Convergence seen in this window, from the MSE and thresholds held in it
+  logic [DurW:0] settle;
+  logic converged;
+  logic settled;
+
+  assign settle = (DurW + 1)'(1) << (int'(cfg_i.mse_shift) + 2);
+  assign settled = windows_q + 1'b1 >= settle;
+  assign converged = is_adaptive(
+      state
+  ) && settled && threshold_of(
+      state, cfg_i
+  ) != '0 && all_below(
+      mon_seq_mse_i, threshold_of(state, cfg_i)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,7 +159,11 @@ module lor_seq_chk
       state
   ) || state == successor(
       $past(state)
-  )));
+  ) || ($past(
+      state
+  ) == SeqDfe && state == SeqAgc) || ($past(
+      state
+  ) == SeqData && state inside {[SeqAgc : SeqDfe]})));
 
   a_idle_waits_for_start :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -139,7 +187,7 @@ module lor_seq_chk
       afe_seq_lpi_s0_i
   ));
 
-  // Timed phases last exactly their duration
+  // Timed phases end at their duration, adaptation phases also on convergence
   a_phase_length :
   assert property (@(posedge clk_i) disable iff (checks_off) (window_load && is_timed(
       state
@@ -149,7 +197,96 @@ module lor_seq_chk
       windows_q
   ) + 1'b1 >= $past(
       length
+  ) || $past(
+      converged
   )));
+
+  // Export check and restart window
+  a_export_check :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqDfe) |=> (state == SeqExport) == ($past(
+      state
+  ) != state && ($past(
+      cfg_i.mse_threshold[ThreshData]
+  ) == '0 || $past(
+      all_below(mon_seq_mse_i, cfg_i.mse_threshold[ThreshData])
+  ))));
+
+  a_restart_window :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
+      seq_all_restart_o == ($past(
+      state
+  ) == SeqDfe && state == SeqAgc));
+
+  a_restart_stable :
+  assert property (@(posedge clk_i) disable iff (checks_off) !window_load |=> $stable(
+      seq_all_restart_o
+  ));
+
+  a_restart_count :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
+      seq_csr_restart_count_o == $past(
+      seq_csr_restart_count_o
+  ) + 16'(seq_all_restart_o && $past(
+      seq_csr_restart_count_o
+  ) != 16'hFFFF));
+
+  // Retrain leaves data for a start-up phase and is counted
+  logic retrain_move;
+
+  assign retrain_move = (state_prev_q == SeqData) && (state inside {[SeqAgc : SeqDfe]});
+
+  a_retrain_count :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
+      seq_csr_retrain_count_o == $past(
+      seq_csr_retrain_count_o
+  ) + 16'(retrain_move && $past(
+      seq_csr_retrain_count_o
+  ) != 16'hFFFF));
+
+  a_retrain_needs_alarm :
+  assert property (@(posedge clk_i) disable iff (checks_off) retrain_move |->
+      seq_csr_mse_alarm_o != '0);
+
+  // No alarm outside data or within the settle time after entering data,
+  // where the echo re-converges after a refresh
+  a_retrain_settled :
+  assert property (@(posedge clk_i) disable iff (checks_off) retrain_move |-> $past(
+      cfg_i.alarm_enable
+  ) && windows_q >= $past(
+      settle
+  ));
+
+  a_retrain_target :
+  assert property (@(posedge clk_i) disable iff (checks_off) retrain_move |-> (($past(
+      cfg_i.retrain_state
+  ) inside {[SeqAgc : SeqDfe]}) ? state == seq_state_e'($past(
+      cfg_i.retrain_state
+  )) : state == SeqEcho));
+
+  // Events are one-cycle pulses right after a window edge
+  a_irq_after_edge :
+  assert property (@(posedge clk_i) disable iff (checks_off) seq_csr_irq_o != '0 |-> $past(
+      window_load
+  ));
+
+  a_irq_state_change :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
+      seq_csr_irq_o.state_change == (state != $past(
+      state
+  )));
+
+  a_irq_restart :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
+      seq_csr_irq_o.restart == seq_all_restart_o);
+
+  a_irq_retrain :
+  assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
+      seq_csr_irq_o.retrain == retrain_move && seq_csr_irq_o.mse_alarm == retrain_move);
+
+  a_irq_unused :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !seq_csr_irq_o.clip && !seq_csr_irq_o.impulse && !seq_csr_irq_o.diag_done);
 
   // Output decodes
   a_low_power_quiet :

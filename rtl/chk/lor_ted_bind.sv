@@ -5,7 +5,7 @@ bind lor_ted lor_ted_chk u_lor_ted_chk (
     .tb_i(tb_i),
     .cfg_i(cfg_i),
     .seq_ted_loop_i(seq_ted_loop_i),
-    .ffe_ted_soft_s8_i(ffe_ted_soft_s8_i),
+    .seq_ted_restart_i(seq_ted_restart_i),
     .slc_ted_out_s9_i(slc_ted_out_s9_i),
     .slc_ted_qualify_i(slc_ted_qualify_i),
     .ted_afe_phase_o(ted_afe_phase_o),

@@ -9,7 +9,7 @@ module lor_ted_chk
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     input loop_ctrl_t seq_ted_loop_i,
-    input logic [NumPairs-1:0][SoftW-1:0] ffe_ted_soft_s8_i,
+    input logic seq_ted_restart_i,
     input slicer_out_t [NumPairs-1:0] slc_ted_out_s9_i,
     input logic [NumPairs-1:0] slc_ted_qualify_i,
     input logic [PhaseCodeW-1:0] ted_afe_phase_o,
@@ -36,20 +36,16 @@ module lor_ted_chk
 
   assign window_load = tb_i.win_edge & tb_i.run;
 
-  // Reference history kept apart from the design
-  logic [NumPairs-1:0][SoftW-1:0] soft_s9;
-  logic [NumPairs-1:0][SoftW-1:0] soft_s10;
-  logic [NumPairs-1:0][SoftW-1:0] rebuilt_s10;
+  // Previous error of every pair, kept apart from the design
+  longint err_prev_q[NumPairs];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      soft_s9 <= '0;
-      soft_s10 <= '0;
-      rebuilt_s10 <= '0;
+      for (int p = 0; p < NumPairs; p++) err_prev_q[p] <= 0;
     end else if (window_load) begin
-      soft_s9  <= ffe_ted_soft_s8_i;
-      soft_s10 <= soft_s9;
-      for (int p = 0; p < NumPairs; p++) rebuilt_s10[p] <= slc_ted_out_s9_i[p].rebuilt;
+      for (int p = 0; p < NumPairs; p++) begin
+        err_prev_q[p] <= longint'($signed(slc_ted_out_s9_i[p].err));
+      end
     end
   end
 
@@ -66,9 +62,8 @@ module lor_ted_chk
 
   always_comb begin
     ref_pair = int'(cfg_i.ref_pair);
-    ted_expected = longint'($signed(soft_s9[ref_pair])) * longint'($signed(rebuilt_s10[ref_pair])) -
-        longint'($signed(soft_s10[ref_pair])) *
-        longint'($signed(slc_ted_out_s9_i[ref_pair].rebuilt));
+    ted_expected = longint'(cfg_i.ted_target) * 128 -
+        ($signed(slc_ted_out_s9_i[ref_pair].rebuilt) < 0 ? -512 : 512) * err_prev_q[ref_pair];
     integ_wide = integ_model_q + (ted_expected >>> cfg_i.ted_ki_shift);
     integ_next = (integ_wide > smax(TedIntW)) ?
         smax(TedIntW) : (integ_wide < smin(TedIntW)) ? smin(TedIntW) : integ_wide;
@@ -80,6 +75,9 @@ module lor_ted_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      integ_model_q <= 0;
+      phase_model_q <= 0;
+    end else if (window_load && seq_ted_restart_i) begin
       integ_model_q <= 0;
       phase_model_q <= 0;
     end else if (loop_update) begin

@@ -1,21 +1,35 @@
-"""lor_seq alone: state walk, phase lengths, schedule decodes and low-power states."""
+"""lor_seq alone: state walk, convergence, restart, alarm and retrain, events and decodes."""
 
 import random
 
 import cocotb
 
-from csr_model import GROUP_ADDRS, field, pack
+from csr_model import GROUP_ADDRS, NUM_PAIRS, field, pack
 from window_bench import WindowBench, default_regs
 
 DURATION_ADDRS = {1: 0x0014, 2: 0x0018, 3: 0x001C, 4: 0x0020, 5: 0x0024, 9: 0x0028}
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA, QUIET, REFRESH = range(10)
 DFE_GROUP = 4
+THRESH_ADDRS = {ECHO: 0x00C8, FFE: 0x00CC, NEXT: 0x00D0, DFE: 0x00D4}
+THRESH_DATA = 0x00D8
+ALARM_CTRL = 0x00DC
+ALARM_THRESH = 0x00E0
+MSE_CTRL = 0x0058
+COUNT_MAX = (1 << 20) - 1
+# irq_events_t bits
+IRQ_EXPORT_READY, IRQ_DATA_MODE, IRQ_CLIP, IRQ_STATE, IRQ_MSE_ALARM, IRQ_RETRAIN, IRQ_RESTART = range(7)
 
 
 class SeqModel:
     def __init__(self):
         self.state = IDLE
         self.count = 0
+        self.alarm_timer = [0] * NUM_PAIRS
+        self.restart = 0
+        self.mse_alarm = 0
+        self.restarts = 0
+        self.retrains = 0
+        self.events = 0
 
     def outputs(self, regs):
         st = self.state
@@ -38,27 +52,67 @@ class SeqModel:
         loop_word = pack([(1, bit) for bit in loops])
         tx_mode = 0 if st == IDLE else 1 if st <= EXPORT else 2
         return {"state": st, "group": group_word, "loop": loop_word,
-                "export_ready": int(st == EXPORT), "tx_mode": tx_mode}
+                "export_ready": int(st == EXPORT), "tx_mode": tx_mode, "restart": self.restart,
+                "mse_alarm": self.mse_alarm, "restarts": self.restarts,
+                "retrains": self.retrains}
 
-    def advance(self, regs, lpi, data_start):
+    def advance(self, regs, lpi, data_start, mse):
         st = self.state
+        settle = 1 << (field(regs[MSE_CTRL], 0, 4) + 2)
+        settled = self.count + 1 >= settle
+        alarm = regs[ALARM_CTRL]
+        armed = field(alarm, 31, 1) and st == DATA and settled
+        holdoff = max(field(alarm, 0, 16), 1)
+        over = [m > regs[ALARM_THRESH] for m in mse]
+        fire = [armed and over[p] and self.alarm_timer[p] + 1 >= holdoff for p in range(NUM_PAIRS)]
+
         nxt = st
+        restart = retrain = False
         if st == IDLE and field(regs[0x0004], 0, 1):
             nxt = AGC
         elif st in DURATION_ADDRS:
             length = max(field(regs[DURATION_ADDRS[st]], 0, 20), 1)
-            if self.count + 1 >= length:
-                nxt = DATA if st == REFRESH else st + 1
+            done = self.count + 1 >= length
+            if st in THRESH_ADDRS:
+                threshold = regs[THRESH_ADDRS[st]]
+                done = done or (settled and threshold != 0 and all(m < threshold for m in mse))
+            if done:
+                if st == REFRESH:
+                    nxt = DATA
+                elif st == DFE:
+                    data = regs[THRESH_DATA]
+                    if data == 0 or all(m < data for m in mse):
+                        nxt = EXPORT
+                    else:
+                        nxt = AGC
+                        restart = True
+                else:
+                    nxt = st + 1
         elif st == EXPORT and data_start:
             nxt = DATA
         elif st == DATA and lpi:
             nxt = QUIET
+        elif st == DATA and any(fire):
+            target = field(alarm, 16, 4)
+            nxt = target if AGC <= target <= DFE else ECHO
+            retrain = True
         elif st == QUIET and not lpi:
             nxt = REFRESH
-        if nxt != st or st not in DURATION_ADDRS:
-            self.count = 0
-        else:
-            self.count += 1
+
+        self.alarm_timer = [min(self.alarm_timer[p] + 1, 0xFFFF) if armed and over[p] else 0
+                            for p in range(NUM_PAIRS)]
+        self.count = 0 if nxt != st else min(self.count + 1, COUNT_MAX)
+        self.restart = int(restart)
+        if retrain:
+            self.mse_alarm = sum(int(f) << p for p, f in enumerate(fire))
+            self.retrains = min(self.retrains + 1, 0xFFFF)
+        if restart:
+            self.restarts = min(self.restarts + 1, 0xFFFF)
+        self.events = (int(nxt == EXPORT and st != EXPORT) << IRQ_EXPORT_READY
+                       | int(nxt == DATA and st == EXPORT) << IRQ_DATA_MODE
+                       | int(nxt != st) << IRQ_STATE
+                       | int(retrain) << IRQ_MSE_ALARM | int(retrain) << IRQ_RETRAIN
+                       | int(restart) << IRQ_RESTART)
         self.state = nxt
 
 
@@ -66,31 +120,75 @@ def sample(dut):
     return lambda: {"state": int(dut.seq_all_state_o.value), "group": int(dut.seq_lms_group_o.value),
                     "loop": int(dut.seq_all_loop_o.value),
                     "export_ready": int(dut.seq_csr_export_ready_o.value),
-                    "tx_mode": int(dut.seq_pcs_tx_mode_o.value)}
+                    "tx_mode": int(dut.seq_pcs_tx_mode_o.value),
+                    "restart": int(dut.seq_all_restart_o.value),
+                    "mse_alarm": int(dut.seq_csr_mse_alarm_o.value),
+                    "restarts": int(dut.seq_csr_restart_count_o.value),
+                    "retrains": int(dut.seq_csr_retrain_count_o.value)}
 
 
-async def run_walk(dut, seed, windows, cfg_churn):
-    rng = random.Random(seed)
-    bench = WindowBench(dut)
-    model = SeqModel()
-    regs = default_regs()
+def sample_events(dut):
+    return lambda: int(dut.seq_csr_irq_o.value)
+
+
+class SeqRun:
+    """Drives the sequencer window by window and compares every output and
+    every event pulse with SeqModel."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.bench = WindowBench(dut)
+        self.model = SeqModel()
+        self.regs = default_regs()
+        self.inputs = {"lpi": 0, "data_start": 0, "mse": [0] * NUM_PAIRS}
+        self.visited = set()
+        self.counts = {"restart": 0, "retrain": 0, "early": 0}
+
+    def drive(self):
+        self.bench.set_cfg(self.regs)
+        self.dut.afe_seq_lpi_s0_i.value = self.inputs["lpi"]
+        self.dut.afe_seq_data_start_s0_i.value = self.inputs["data_start"]
+        self.dut.mon_seq_mse_i.value = sum(m << (32 * p) for p, m in enumerate(self.inputs["mse"]))
+
+    async def start(self):
+        await self.bench.start(self.drive)
+
+    async def window(self):
+        model = self.model
+        events, seen = await self.bench.step(drive=self.drive, sample=sample(self.dut),
+                                             first=sample_events(self.dut))
+        t = self.bench.window
+        expected = model.outputs(self.regs)
+        assert seen == expected, f"window {t}: seen {seen} expected {expected}"
+        assert events == model.events, f"window {t}: events {events:#x} expected {model.events:#x}"
+        self.visited.add(model.state)
+        state, count = model.state, model.count
+        model.advance(self.regs, self.inputs["lpi"], self.inputs["data_start"], self.inputs["mse"])
+        if state in DURATION_ADDRS and model.state != state:
+            length = max(field(self.regs[DURATION_ADDRS[state]], 0, 20), 1)
+            self.counts["early"] += int(count + 1 < length)
+        self.counts["restart"] += model.restart
+        self.counts["retrain"] += int(model.events >> IRQ_RETRAIN & 1)
+
+
+async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False):
+    run = SeqRun(dut, seed)
+    rng, regs, inputs = run.rng, run.regs, run.inputs
     for state, addr in DURATION_ADDRS.items():
         regs[addr] = rng.choice([0, 1, 2, 3, 5, 8])
+    if mse_churn:
+        for state, addr in DURATION_ADDRS.items():
+            regs[addr] = rng.choice([1, 4, 12, 20, 40])
+        regs[MSE_CTRL] = rng.randrange(3)
+        regs[ALARM_CTRL] = 1 << 31 | rng.randrange(16) << 16 | rng.choice([0, 1, 3, 6])
     start_window = rng.randrange(1, 12)
-    inputs = {"lpi": 0, "data_start": 0}
-
-    def drive():
-        bench.set_cfg(regs)
-        dut.afe_seq_lpi_s0_i.value = inputs["lpi"]
-        dut.afe_seq_data_start_s0_i.value = inputs["data_start"]
-
-    await bench.start(drive)
-    visited = set()
+    await run.start()
     for window in range(windows):
         if window == start_window:
             regs[0x0004] |= 1
         inputs["data_start"] = int(rng.random() < 0.08)
-        if model.state in (DATA, QUIET, REFRESH) and rng.random() < 0.15:
+        if run.model.state in (DATA, QUIET, REFRESH) and rng.random() < (0.05 if mse_churn else 0.15):
             inputs["lpi"] ^= 1
         if cfg_churn and rng.random() < 0.1:
             addr = rng.choice(GROUP_ADDRS)
@@ -98,25 +196,35 @@ async def run_walk(dut, seed, windows, cfg_churn):
             regs[addr] &= ~(int(rng.random() < 0.7) << 31)
             regs[0x0044] = pack([(12, 0), (4, rng.randrange(10)), (4, 0), (4, rng.randrange(10)),
                                  (4, 0), (4, rng.randrange(10))])
-        seen = await bench.step(drive=drive, sample=sample(dut))
-        expected = model.outputs(regs)
-        assert seen == expected, f"window {window}: seen {seen} expected {expected}"
-        visited.add(model.state)
-        model.advance(regs, inputs["lpi"], inputs["data_start"])
-    return visited
+        if mse_churn:
+            # MSE values near the thresholds, so every compare goes both ways
+            base = rng.choice([100, 1000, 5000])
+            inputs["mse"] = [max(base + rng.randrange(-150, 150), 0) for _ in range(NUM_PAIRS)]
+            if rng.random() < 0.05:
+                inputs["mse"][rng.randrange(NUM_PAIRS)] = rng.choice([0, 0xFFFFFFFF])
+            if rng.random() < 0.05:
+                for addr in list(THRESH_ADDRS.values()) + [THRESH_DATA, ALARM_THRESH]:
+                    regs[addr] = rng.choice([0, 100, 1000, 1001, 5000, 0xFFFFFFFF])
+            if rng.random() < 0.02:
+                regs[MSE_CTRL] = rng.randrange(3)
+            if rng.random() < 0.02:
+                regs[ALARM_CTRL] = (int(rng.random() < 0.8) << 31 | rng.randrange(16) << 16
+                                    | rng.choice([0, 1, 3, 6]))
+        await run.window()
+    return run
 
 
 @cocotb.test()
 async def start_up_walk(dut):
-    visited = await run_walk(dut, seed=1, windows=400, cfg_churn=False)
-    assert visited == set(range(10)), f"states visited {sorted(visited)}"
+    run = await run_walk(dut, seed=1, windows=400, cfg_churn=False)
+    assert run.visited == set(range(10)), f"states visited {sorted(run.visited)}"
 
 
 @cocotb.test()
 async def walk_with_schedule_changes(dut):
     visited = set()
     for seed in range(2, 6):
-        visited |= await run_walk(dut, seed=seed, windows=300, cfg_churn=True)
+        visited |= (await run_walk(dut, seed=seed, windows=300, cfg_churn=True)).visited
     assert visited == set(range(10)), f"states visited {sorted(visited)}"
 
 
@@ -161,3 +269,148 @@ async def exact_phase_lengths(dut):
     for state, length in durations.items():
         assert states.count(state) == max(length, 1), f"state {state}: {states}"
     assert states[-1] == EXPORT
+
+
+@cocotb.test()
+async def walk_with_convergence_and_alarms(dut):
+    """Random MSE around random thresholds, short settle times and the alarm on:
+    early phase ends, failed export checks and retrains must all occur."""
+    totals = {"restart": 0, "retrain": 0, "early": 0}
+    visited = set()
+    for seed in range(30, 36):
+        run = await run_walk(dut, seed=seed, windows=1500, cfg_churn=seed % 2 == 1, mse_churn=True)
+        visited |= run.visited
+        for key in totals:
+            totals[key] += run.counts[key]
+    assert visited == set(range(10)), f"states visited {sorted(visited)}"
+    assert all(count >= 5 for count in totals.values()), totals
+
+
+async def directed_run(dut, seed):
+    run = SeqRun(dut, seed)
+    regs = run.regs
+    for state, addr in DURATION_ADDRS.items():
+        regs[addr] = 50
+    regs[MSE_CTRL] = 1
+    await run.start()
+    return run
+
+
+async def run_until(run, condition, limit=400):
+    for _ in range(limit):
+        await run.window()
+        if condition():
+            return
+    raise AssertionError("condition not reached")
+
+
+@cocotb.test()
+async def early_end_after_settle(dut):
+    """With every MSE below the threshold from the start, each adaptation phase
+    lasts exactly the settle time 2^(MSE_SHIFT + 2), unless one pair sits
+    exactly on the threshold."""
+    run = await directed_run(dut, seed=40)
+    regs = run.regs
+    for addr in THRESH_ADDRS.values():
+        regs[addr] = 500
+    run.inputs["mse"] = [499, 10, 0, 499]
+    regs[0x0004] = 1
+    states = []
+    while run.model.state != EXPORT and len(states) < 200:
+        await run.window()
+        states.append(run.model.state)
+    assert [states.count(st) for st in (AGC, ECHO, FFE, NEXT, DFE)] == [50, 8, 8, 8, 8], states
+    # One pair at the threshold holds a phase to its duration
+    run2 = await directed_run(dut, seed=41)
+    for addr in THRESH_ADDRS.values():
+        run2.regs[addr] = 500
+    run2.inputs["mse"] = [499, 500, 0, 0]
+    run2.regs[0x0004] = 1
+    await run_until(run2, lambda: run2.model.state == EXPORT)
+    assert run2.counts["early"] == 0
+
+
+@cocotb.test()
+async def restart_on_failed_export_check(dut):
+    """A DFE phase that ends with one pair above MSE_THRESH_DATA restarts from
+    AGC with one restart window, one event and the counter stepped, twice, and
+    then exports once the MSE is low."""
+    run = await directed_run(dut, seed=42)
+    regs = run.regs
+    regs[THRESH_DATA] = 2000
+    run.inputs["mse"] = [100, 100, 2000, 100]
+    regs[0x0004] = 1
+    for attempt in range(2):
+        await run_until(run, lambda: run.model.restart == 1)
+        await run.window()
+        assert run.model.restarts == attempt + 1
+    run.inputs["mse"] = [100, 100, 1999, 100]
+    await run_until(run, lambda: run.model.state == EXPORT)
+    assert run.counts["restart"] == 2
+
+
+@cocotb.test()
+async def alarm_holdoff_settle_and_retrain(dut):
+    """In data the alarm waits out the settle time after entering data, needs
+    HOLDOFF consecutive windows above the threshold, is reset by one window
+    below it, loses to a low-power request in the firing window and retrains
+    from the programmed state."""
+    run = await directed_run(dut, seed=43)
+    regs, inputs = run.regs, run.inputs
+    regs[ALARM_THRESH] = 3000
+    regs[ALARM_CTRL] = 1 << 31 | NEXT << 16 | 5
+    regs[0x0004] = 1
+    await run_until(run, lambda: run.model.state == EXPORT)
+    inputs["data_start"] = 1
+    await run.window()
+    inputs["data_start"] = 0
+    assert run.model.state == DATA
+    # Above the threshold from the first data window: settle 8, then holdoff 5
+    inputs["mse"] = [0, 3001, 0, 0]
+    windows = 0
+    while run.model.state == DATA:
+        await run.window()
+        windows += 1
+    assert windows == 7 + 5 and run.model.state == NEXT, (windows, run.model.state)
+    assert run.model.mse_alarm == 0b0010 and run.model.retrains == 1
+    # Back in data, a dip to the threshold restarts the hold-off count
+    inputs["mse"] = [0, 0, 0, 0]
+    await run_until(run, lambda: run.model.state == EXPORT)
+    inputs["data_start"] = 1
+    await run.window()
+    inputs["data_start"] = 0
+    for _ in range(7 + 3):
+        await run.window()
+    inputs["mse"] = [3001, 0, 0, 3001]
+    for _ in range(4):
+        await run.window()
+    inputs["mse"] = [3000, 0, 0, 3000]
+    await run.window()
+    inputs["mse"] = [3001, 0, 0, 3001]
+    for _ in range(4):
+        await run.window()
+    assert run.model.state == DATA
+    # The fifth window fires, but the low-power request wins
+    inputs["lpi"] = 1
+    await run.window()
+    assert run.model.state == QUIET and run.model.retrains == 1
+    # Quiet and refresh hold the timer at zero, and data settles again
+    for _ in range(20):
+        await run.window()
+    inputs["lpi"] = 0
+    await run_until(run, lambda: run.model.state == DATA)
+    windows = 0
+    while run.model.state == DATA:
+        await run.window()
+        windows += 1
+    assert windows == 7 + 5 and run.model.retrains == 2 and run.model.mse_alarm == 0b1001
+    # Out-of-range targets retrain from the echo phase
+    regs[ALARM_CTRL] = 1 << 31 | 12 << 16 | 1
+    inputs["mse"] = [0, 0, 0, 0]
+    await run_until(run, lambda: run.model.state == EXPORT)
+    inputs["data_start"] = 1
+    await run.window()
+    inputs["data_start"] = 0
+    inputs["mse"] = [0, 0, 4000, 0]
+    await run_until(run, lambda: run.model.state != DATA)
+    assert run.model.state == ECHO and run.model.retrains == 3

@@ -44,12 +44,15 @@ class WindowBench:
         self.dut = dut
         self.cycle = 0
         self.window = -1
+        # Called in every cycle with (run, slot, phase) for inputs that change
+        # within a window
+        self.cycle_drive = None
         dut.rst_ni.value = 0
         dut.tb_i.value = 0
         cocotb.start_soon(Clock(dut.clk_i, 1666, unit="ps").start())
 
-    def set_cfg(self, regs):
-        self.dut.cfg_i.value = cfg_word(regs)
+    def set_cfg(self, regs, diag_start=0):
+        self.dut.cfg_i.value = cfg_word(regs, diag_start)
 
     async def _cycle(self, drive=None, sample=None):
         await FallingEdge(self.dut.clk_i)
@@ -59,6 +62,8 @@ class WindowBench:
         run = int(c >= 3)
         phase = ((c // 3) - 1) % 4 if run else 0
         self.dut.tb_i.value = run << 5 | int(slot == 2) << 4 | slot << 2 | phase
+        if self.cycle_drive:
+            self.cycle_drive(run, slot, phase)
         if drive:
             drive()
         self.cycle += 1
@@ -76,10 +81,11 @@ class WindowBench:
         for _ in range(3):
             await self._cycle()
 
-    async def step(self, drive=None, sample=None):
-        """Run the next window and return what sample() saw in its slot 1."""
+    async def step(self, drive=None, sample=None, first=None):
+        """Run the next window and return what sample() saw in its slot 1. With
+        first, return that too, sampled in slot 0, as (first, sample)."""
         self.window += 1
-        await self._cycle(drive=drive)
+        early = await self._cycle(drive=drive, sample=first)
         result = await self._cycle(sample=sample)
         await self._cycle()
-        return result
+        return (early, result) if first else result
