@@ -4,7 +4,8 @@
 // fixes which tap that is from the lane index and the round position. In the
 // read cycle we pick the tap's regressor, error and update decision and take
 // the coefficient from its owner, and the lane hands back the write word and
-// enable three cycles later, in the same slot of the next window.
+// enable three cycles later, in the same slot of the next window. Software
+// accesses through the coefficient window are served in the same slots.
 module lor_lms
   import lor_pkg::*;
   import lor_lms_slot_pkg::*;
@@ -14,10 +15,12 @@ module lor_lms
     // Only run, slot and phase are used
     /* verilator lint_off UNUSEDSIGNAL */
     input timebase_t tb_i,
-    // Only the reference pair is used
+    // Only the reference pair and the pair map are used
     input csr_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_i,
+    input logic seq_lms_restart_i,
+    input logic [NumPairs-1:0][GainW-1:0] rxf_lms_gain_i,
     // Ages below the first regressor age are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_lms_txline_s0_i,
@@ -38,13 +41,10 @@ module lor_lms
     output logic [NumPairs-1:0][FfeLmsLanes-1:0] lms_ffe_wen_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_i,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_o,
-    output logic [DfeLmsLanes-1:0] lms_slc_wen_o
+    output logic [DfeLmsLanes-1:0] lms_slc_wen_o,
+    input coef_req_t csr_lms_coef_req_i,
+    output coef_rsp_t lms_csr_coef_rsp_o
 );
-
-  // The FFE and transmit lines share one regressor mux per lane
-  if (FfeInW != TxW) begin : g_regressor_width
-    $error("lor_lms expects FFE input and transmit words of one width");
-  end
 
   // Round position
   logic [RoundW-1:0] round_pos;
@@ -60,8 +60,117 @@ module lor_lms
     end
   end
 
+  // Step normalization
+  // The canceller groups shift by mu + msb(g) - 8 of the victim pair's gain.
+  localparam int unsigned ExpW = 6;
+  localparam int unsigned MuLimit = (1 << MuW) - 1;
+
+  function automatic logic signed [ExpW-1:0] gain_exponent(logic [GainW-1:0] gain);
+    logic signed [ExpW-1:0] exponent = -ExpW'(GainFracW);
+    for (int unsigned b = 0; b < GainW; b++) begin
+      if (gain[b]) begin
+        exponent = ExpW'(b) - ExpW'(GainFracW);
+      end
+    end
+    return exponent;
+  endfunction
+
+  logic [NumPairs-1:0][NumGroups-1:0][MuW-1:0] group_mu;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      logic signed [ExpW-1:0] exponent;
+      exponent = gain_exponent(rxf_lms_gain_i[p]);
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        logic signed [ExpW:0] shifted;
+        shifted = $signed({2'b00, seq_lms_group_i[g].mu}) + exponent;
+        group_mu[p][g] = seq_lms_group_i[g].mu;
+        if (g == 32'(GrpEcHead) || g == 32'(GrpEcTail) || g == 32'(GrpNext)) begin
+          if (shifted < 0) begin
+            group_mu[p][g] = '0;
+          end else if (shifted > (ExpW + 1)'(MuLimit)) begin
+            group_mu[p][g] = MuW'(MuLimit);
+          end else begin
+            group_mu[p][g] = MuW'(shifted);
+          end
+        end
+      end
+    end
+  end
+
+  // Restart clear
+  // The round after the restart window writes 0 to every adapted tap.
+  logic restart_pending_q;
+  logic clear_round_q;
+  logic clear_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pending_q <= 1'b0;
+      clear_round_q <= 1'b0;
+    end else if (tb_i.run && tb_i.win_edge) begin
+      if (tb_i.phase == PhaseW'(SymsPerRound - 1)) begin
+        restart_pending_q <= 1'b0;
+        clear_round_q <= restart_pending_q | seq_lms_restart_i;
+      end else if (seq_lms_restart_i) begin
+        restart_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_s1_q <= 1'b0;
+    end else begin
+      clear_s1_q <= clear_round_q & tb_i.run;
+    end
+  end
+
+  // Coefficient window
+  logic [LmsLanes-1:0] window_select;
+  logic window_capture;
+  logic [LmsLanes-1:0][CoefW-1:0] lane_coef_s1;
+  logic window_write_s1;
+  logic [CoefW-1:0] window_coef;
+
+  lor_lms_window u_window (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .run_i(tb_i.run),
+      .round_pos_i(round_pos),
+      .cfg_i(cfg_i),
+      .csr_lms_coef_req_i(csr_lms_coef_req_i),
+      .lms_csr_coef_rsp_o(lms_csr_coef_rsp_o),
+      .lane_select_o(window_select),
+      .capture_o(window_capture),
+      .lane_coef_s1_i(lane_coef_s1),
+      .write_s1_o(window_write_s1),
+      .write_coef_o(window_coef)
+  );
+
+  // Write word copies
+  // Each copy feeds at most 16 lanes, because one flop cannot drive all of
+  // them in a cycle. The copies follow the word every cycle without an
+  // enable. The word is stable from the decode on, so they are valid well
+  // before stage 2 of the slot.
+  localparam int unsigned LanesPerCopy = 16;
+  localparam int unsigned CoefCopies = (LmsLanes + LanesPerCopy - 1) / LanesPerCopy;
+
+  logic [CoefCopies-1:0][CoefW-1:0] window_coef_q;
+
+  for (genvar copy = 0; copy < CoefCopies; copy++) begin : g_coef_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        window_coef_q[copy] <= '0;
+      end else begin
+        window_coef_q[copy] <= window_coef;
+      end
+    end
+  end
+
   // Lane read side, also watched by the bound checker
-  logic [LmsMulLanes-1:0][TxW-1:0] lane_regressor;
+  logic [LmsMulLanes-1:0][RegressorW-1:0] lane_regressor;
   logic [LmsMulLanes-1:0][CoefW-1:0] lane_coef;
   logic [LmsMulLanes-1:0][ErrW-1:0] lane_err;
   coef_group_e [LmsMulLanes-1:0] lane_group;
@@ -114,21 +223,21 @@ module lor_lms
         negate_s2 <= Table[round_pos].ffe;
         group_s2 <= lane_group[lane];
         group_s3 <= group_s2;
-        mu_s2 <= seq_lms_group_i[lane_group[lane]].mu;
+        mu_s2 <= group_mu[ErrPair][lane_group[lane]];
         leak_s2 <= seq_lms_group_i[lane_group[lane]].leak;
       end
     end
 
     // Regressor candidates
-    logic [TapsPerLmsLane-1:0][TxW-1:0] candidate;
+    logic [TapsPerLmsLane-1:0][RegressorW-1:0] candidate;
 
     for (genvar r = 0; r < TapsPerLmsLane; r++) begin : g_candidate
       localparam int unsigned SourcePair = 32'(Table[r].pair);
       localparam int unsigned Age = 32'(Table[r].age);
       if (Table[r].ffe) begin : g_ffe
-        assign candidate[r] = ffe_lms_xline_s6_i[SourcePair][Age];
+        assign candidate[r] = RegressorW'($signed(ffe_lms_xline_s6_i[SourcePair][Age]));
       end else begin : g_tx
-        assign candidate[r] = afe_lms_txline_s0_i[SourcePair][Age];
+        assign candidate[r] = RegressorW'($signed(afe_lms_txline_s0_i[SourcePair][Age]));
       end
     end
 
@@ -148,8 +257,27 @@ module lor_lms
 
     // Update decision
     logic fixed_tap;
+    logic fixed_tap_s1;
 
     assign fixed_tap = read_main_tap | (read_pre_tap & (cfg_i.ref_pair == PairIdxW'(Pair)));
+    assign fixed_tap_s1 = Table[round_pos_q[1]].main_tap |
+        (Table[round_pos_q[1]].pre_tap & (cfg_i.ref_pair == PairIdxW'(Pair)));
+
+    // Write-back overrides, one flop per lane for the fanout
+    logic clear_s2;
+    logic write_s2;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        clear_s2 <= 1'b0;
+        write_s2 <= 1'b0;
+      end else begin
+        clear_s2 <= clear_s1_q & ~fixed_tap_s1;
+        write_s2 <= window_write_s1 & window_select[lane];
+      end
+    end
+
     assign lane_err[lane] = slc_lms_out_s9_i[ErrPair].err;
     assign lane_update[lane] = tb_i.run & seq_lms_group_i[lane_group[lane]].enable &
         slc_lms_qualify_i[ErrPair] & ~fixed_tap;
@@ -161,9 +289,14 @@ module lor_lms
         .regressor_i(lane_regressor[lane]),
         .coef_i(lane_coef[lane]),
         .update_i(lane_update[lane]),
+        .capture_i(window_capture & window_select[lane]),
+        .coef_s1_o(lane_coef_s1[lane]),
         .negate_i(negate_s2),
         .mu_i(mu_s2),
         .leak_i(leak_s2),
+        .write_i(write_s2),
+        .write_coef_i(window_coef_q[lane/LanesPerCopy]),
+        .clear_i(clear_s2),
         .group_i(group_s3),
         .coef_o(lane_coef_out[lane]),
         .wen_o(lane_wen[lane])
@@ -178,17 +311,23 @@ module lor_lms
     logic [TapsPerLmsLane-1:0] candidate;
     logic [MuW-1:0] mu_s2;
     logic [LeakW-1:0] leak_s2;
+    logic clear_s2;
+    logic write_s2;
 
     assign read_pair = Table[round_pos].pair;
 
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        mu_s2   <= '0;
+        mu_s2 <= '0;
         leak_s2 <= '0;
+        clear_s2 <= 1'b0;
+        write_s2 <= 1'b0;
       end else begin
-        mu_s2   <= seq_lms_group_i[GrpDfe].mu;
+        mu_s2 <= seq_lms_group_i[GrpDfe].mu;
         leak_s2 <= seq_lms_group_i[GrpDfe].leak;
+        clear_s2 <= clear_s1_q;
+        write_s2 <= window_write_s1 & window_select[LmsMulLanes+lane];
       end
     end
 
@@ -211,8 +350,13 @@ module lor_lms
         .sign_i(dfe_sign[lane]),
         .coef_i(dfe_coef[lane]),
         .update_i(dfe_update[lane]),
+        .capture_i(window_capture & window_select[LmsMulLanes+lane]),
+        .coef_s1_o(lane_coef_s1[LmsMulLanes+lane]),
         .mu_i(mu_s2),
         .leak_i(leak_s2),
+        .write_i(write_s2),
+        .write_coef_i(window_coef_q[(LmsMulLanes+lane)/LanesPerCopy]),
+        .clear_i(clear_s2),
         .coef_o(lms_slc_coef_o[lane]),
         .wen_o(lms_slc_wen_o[lane])
     );

@@ -10,10 +10,15 @@ module lor_lms_dfe_lane
     input logic sign_i,
     input logic [CoefW-1:0] coef_i,
     input logic update_i,
+    input logic capture_i,
+    output logic [CoefW-1:0] coef_s1_o,
 
     // Controls of the operation in stage 2
-    input logic [  MuW-1:0] mu_i,
+    input logic [MuW-1:0] mu_i,
     input logic [LeakW-1:0] leak_i,
+    input logic write_i,
+    input logic [CoefW-1:0] write_coef_i,
+    input logic clear_i,
 
     output logic [CoefW-1:0] coef_o,
     output logic wen_o
@@ -47,12 +52,21 @@ module lor_lms_dfe_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       term_q <= '0;
-      coef_q <= '0;
     end else if (update_i) begin
       term_q <= term;
+    end
+  end
+
+  // The window read takes this register too
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_q <= '0;
+    end else if (update_i || capture_i) begin
       coef_q <= coef_i;
     end
   end
+
+  assign coef_s1_o = coef_q;
 
   // Round, leak and saturate
   lor_lms_update #(
@@ -67,6 +81,9 @@ module lor_lms_dfe_lane
       .negate_i(1'b0),
       .mu_i(mu_i),
       .leak_i(leak_i),
+      .write_i(write_i),
+      .write_coef_i(write_coef_i),
+      .clear_i(clear_i),
       .group_i(GrpDfe),
       .coef_o(coef_o),
       .wen_o(wen_o)

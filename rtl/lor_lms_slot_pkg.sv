@@ -4,6 +4,9 @@ package lor_lms_slot_pkg;
 
   localparam int unsigned RoundW = $clog2(TapsPerLmsLane);
   localparam int unsigned PairLmsLanes = NumPairs * LmsLanesPerPair;
+  localparam int unsigned LmsLanes = LmsMulLanes + DfeLmsLanes;
+  // The FFE input and transmit words share one regressor mux per lane
+  localparam int unsigned RegressorW = (FfeInW > TxW) ? FfeInW : TxW;
   localparam int unsigned LineAgeW = $clog2(TxLineDepth);
 
   // What one lane does in one cycle of the round. age is the regressor's line

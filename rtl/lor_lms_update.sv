@@ -1,9 +1,9 @@
 // LMS update tail: rounding, leak and saturation of one lane
 //
-// In stage 2 we merge the carry-save product with the rounding bias in one
-// carry-propagate add and shift by mu, while a parallel add takes the leak off
-// the coefficient. Stage 3 adds the two and saturates to the register width of
-// the tap's group, and its register is the write word.
+// In stage 2 we resolve the carry-save product and shift it by mu, while a
+// parallel add takes the leak off the coefficient. Stage 3 adds the two with
+// the rounding bit as carry-in and saturates to the register width of the
+// tap's group, and its register is the write word.
 module lor_lms_update
   import lor_pkg::*;
 #(
@@ -23,6 +23,11 @@ module lor_lms_update
     input logic [MuW-1:0] mu_i,
     input logic [LeakW-1:0] leak_i,
 
+    // Write-back overrides, aligned with the stage 2 registers
+    input logic write_i,
+    input logic [CoefW-1:0] write_coef_i,
+    input logic clear_i,
+
     // Group of the operation in stage 3
     input coef_group_e group_i,
 
@@ -34,40 +39,37 @@ module lor_lms_update
   // ProdW-1 up rounds it to 0. We clamp mu there to keep the add ProdW bits wide.
   localparam int unsigned MuMax = ProdW - 1;
   localparam int unsigned SumW = CoefW + 1;
+  localparam int unsigned BitW = $clog2(ProdW);
 
-  // Rounding bias
-  logic [  MuW-1:0] shift;
-  logic [ProdW-1:0] bias;
+  // Resolved product
+  // rnd(v, mu) is floor(v / 2^mu) plus bit mu-1 of v. That bit rides into the
+  // stage 3 add as its carry-in, so no bias add sits in front of the shift.
+  // For the FFE, -rnd(v, mu) is ~floor(v / 2^mu) plus the inverted bit.
+  logic [MuW-1:0] shift;
+  logic signed [ProdW-1:0] product;
+  logic signed [ProdW-1:0] product_floor;
+  logic half;
+  // Bits above SumW only repeat the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProdW-1:0] step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic step_carry;
+
+  lor_lms_adder #(
+      .Width(ProdW)
+  ) u_product (
+      .a_i(sum_i),
+      .b_i(carry_i),
+      .carry_i(1'b0),
+      .sum_o(product)
+  );
 
   always_comb begin
     shift = (mu_i > MuW'(MuMax)) ? MuW'(MuMax) : mu_i;
-    if (shift == '0) begin
-      bias = ProdW'(negate_i);
-    end else begin
-      bias = ProdW'(1) << (shift - 1'b1);
-    end
-  end
-
-  // Rounded product
-  // For the FFE we need -rnd(v, mu), which is (~sum + ~carry + bias + 1) >>> mu.
-  // The extra 1 rides in as the carry-in and, for mu = 0, as the bias.
-  logic [ProdW-1:0] sum_term;
-  logic [ProdW-1:0] carry_term;
-  logic [ProdW-1:0] csa_sum;
-  logic [ProdW-1:0] csa_carry;
-  // Bit 0 only carries the carry-in
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProdW:0] rounded_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ProdW-1:0] rounded;
-
-  always_comb begin
-    sum_term = negate_i ? ~sum_i : sum_i;
-    carry_term = negate_i ? ~carry_i : carry_i;
-    csa_sum = sum_term ^ carry_term ^ bias;
-    csa_carry = ((sum_term & carry_term) | (sum_term & bias) | (carry_term & bias)) << 1;
-    rounded_full = {csa_sum, 1'b1} + {csa_carry, negate_i};
-    rounded = $signed(rounded_full[ProdW:1]) >>> shift;
+    product_floor = product >>> shift;
+    half = (shift != '0) && product[BitW'(shift-1'b1)];
+    step = negate_i ? ~product_floor : product_floor;
+    step_carry = negate_i ^ half;
   end
 
   // Leak toward zero
@@ -78,9 +80,7 @@ module lor_lms_update
   logic inexact;
   logic leak_on;
   logic [CoefW-1:0] leak_term;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CoefW:0] kept_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CoefW-1:0] kept;
 
   always_comb begin
     leak_on = leak_i != '0;
@@ -88,12 +88,22 @@ module lor_lms_update
     low_mask = ~({CoefW{1'b1}} << leak_i);
     inexact = coef_i[CoefW-1] & (|(coef_i & low_mask));
     leak_term = leak_on ? ~coef_floor : '0;
-    kept_full = {coef_i, 1'b1} + {leak_term, leak_on & ~inexact};
   end
+
+  lor_lms_adder #(
+      .Width(CoefW)
+  ) u_kept (
+      .a_i(coef_i),
+      .b_i(leak_term),
+      .carry_i(leak_on & ~inexact),
+      .sum_o(kept)
+  );
 
   // Stage 2 registers
   logic update_q;
-  logic signed [ProdW-1:0] rounded_q;
+  // The step fits SumW bits because the product stays within 2^(ProdW-3)
+  logic signed [SumW-1:0] step_q;
+  logic step_carry_q;
   logic signed [CoefW-1:0] kept_q;
 
   // Kept per lane, because a merged flag would drive many lanes unbuffered
@@ -108,17 +118,28 @@ module lor_lms_update
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rounded_q <= '0;
+      step_q <= '0;
+      step_carry_q <= 1'b0;
       kept_q <= '0;
     end else if (update_i) begin
-      rounded_q <= rounded;
-      kept_q <= kept_full[CoefW:1];
+      step_q <= SumW'($signed(step));
+      step_carry_q <= step_carry;
+      kept_q <= kept;
     end
   end
 
   // New register value
   logic signed [SumW-1:0] next_full;
   logic [CoefW-1:0] next_sat;
+
+  lor_lms_adder #(
+      .Width(SumW)
+  ) u_next (
+      .a_i(SumW'(kept_q)),
+      .b_i(step_q),
+      .carry_i(step_carry_q),
+      .sum_o(next_full)
+  );
 
   function automatic logic fits_width(logic [SumW-1:0] value, int unsigned width);
     logic all_ones = 1'b1;
@@ -138,7 +159,6 @@ module lor_lms_update
   endfunction
 
   always_comb begin
-    next_full = SumW'(kept_q) + SumW'(rounded_q);
     unique case (group_i)
       GrpEcHead: next_sat = clamp(next_full, EcHeadRegW);
       GrpEcTail: next_sat = clamp(next_full, EcTailRegW);
@@ -156,15 +176,22 @@ module lor_lms_update
     if (!rst_ni) begin
       wen_q <= 1'b0;
     end else begin
-      wen_q <= update_q;
+      wen_q <= update_q | write_i | clear_i;
     end
   end
 
+  // A window write beats the restart clear, which beats the update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_q <= '0;
-    end else if (update_q) begin
-      coef_q <= next_sat;
+    end else if (update_q || write_i || clear_i) begin
+      if (write_i) begin
+        coef_q <= write_coef_i;
+      end else if (clear_i) begin
+        coef_q <= '0;
+      end else begin
+        coef_q <= next_sat;
+      end
     end
   end
 

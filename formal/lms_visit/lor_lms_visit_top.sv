@@ -9,6 +9,8 @@ module lor_lms_visit_top
     /* verilator lint_on SYNCASYNCNET */
     input csr_cfg_t cfg_i,
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_i,
+    input logic seq_lms_restart_i,
+    input logic [NumPairs-1:0][GainW-1:0] rxf_lms_gain_i,
     input logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_lms_txline_s0_i,
     input logic [NumPairs-1:0][FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_i,
     input slicer_out_t [NumPairs-1:0] slc_lms_out_s9_i,
@@ -17,7 +19,8 @@ module lor_lms_visit_top
     input logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] ec_lms_coef_i,
     input logic [NumNext-1:0][LmsLanesPerNext-1:0][CoefW-1:0] nx_lms_coef_i,
     input logic [NumPairs-1:0][FfeLmsLanes-1:0][CoefW-1:0] ffe_lms_coef_i,
-    input logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_i
+    input logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_i,
+    input coef_req_t csr_lms_coef_req_i
 );
 
   // Start in reset
@@ -69,7 +72,7 @@ module lor_lms_visit_top
     end
   end
 
-  // The write ports are not part of this proof
+  // The write ports and the window are not part of this proof
   /* verilator lint_off PINCONNECTEMPTY */
   lor_lms u_lms (
       .clk_i(clk_i),
@@ -77,6 +80,8 @@ module lor_lms_visit_top
       .tb_i(tb),
       .cfg_i(cfg_i),
       .seq_lms_group_i(seq_lms_group_i),
+      .seq_lms_restart_i(seq_lms_restart_i),
+      .rxf_lms_gain_i(rxf_lms_gain_i),
       .afe_lms_txline_s0_i(afe_lms_txline_s0_i),
       .ffe_lms_xline_s6_i(ffe_lms_xline_s6_i),
       .slc_lms_out_s9_i(slc_lms_out_s9_i),
@@ -93,7 +98,9 @@ module lor_lms_visit_top
       .lms_ffe_wen_o(),
       .slc_lms_coef_i(slc_lms_coef_i),
       .lms_slc_coef_o(),
-      .lms_slc_wen_o()
+      .lms_slc_wen_o(),
+      .csr_lms_coef_req_i(csr_lms_coef_req_i),
+      .lms_csr_coef_rsp_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

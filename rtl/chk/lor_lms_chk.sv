@@ -6,6 +6,7 @@
 // within four symbols.
 module lor_lms_chk
   import lor_pkg::*;
+  import lor_lms_slot_pkg::RegressorW;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +16,11 @@ module lor_lms_chk
     input csr_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_i,
+    input logic seq_lms_restart_i,
+    // Only the write requests are watched here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input coef_req_t csr_lms_coef_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_lms_txline_s0_i,
     input logic [NumPairs-1:0][FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_i,
     input slicer_out_t [NumPairs-1:0] slc_lms_out_s9_i,
@@ -28,7 +34,7 @@ module lor_lms_chk
     input logic [NumPairs-1:0][FfeLmsLanes-1:0] lms_ffe_wen_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_i,
     input logic [DfeLmsLanes-1:0] lms_slc_wen_o,
-    input logic [LmsMulLanes-1:0][TxW-1:0] lane_regressor,
+    input logic [LmsMulLanes-1:0][RegressorW-1:0] lane_regressor,
     input logic [LmsMulLanes-1:0][CoefW-1:0] lane_coef,
     input logic [LmsMulLanes-1:0][ErrW-1:0] lane_err,
     input coef_group_e [LmsMulLanes-1:0] lane_group,
@@ -136,9 +142,11 @@ module lor_lms_chk
       localparam int unsigned Lane = pair * LanesPerPair + PortLane;
       localparam coef_group_e Group = (tap < EcHeadTaps) ? GrpEcHead : GrpEcTail;
 
+      logic [RegressorW-1:0] regressor;
+
+      assign regressor = RegressorW'($signed(afe_lms_txline_s0_i[pair][tap+TxRegAge]));
       assign tap_round[Index] = RoundW'(round_of(Position, tap % SlotsPerSym));
-      assign tap_match[Index] = lane_group[Lane] == Group &&
-          lane_regressor[Lane] == afe_lms_txline_s0_i[pair][tap+TxRegAge] &&
+      assign tap_match[Index] = lane_group[Lane] == Group && lane_regressor[Lane] == regressor &&
           lane_coef[Lane] == ec_lms_coef_i[pair][PortLane] &&
           lane_err[Lane] == slc_lms_out_s9_i[pair].err;
       assign tap_decide[Index] = seq_lms_group_i[Group].enable && slc_lms_qualify_i[pair];
@@ -156,9 +164,11 @@ module lor_lms_chk
       localparam int unsigned PortLane = Position / SymsPerRound - FfeLmsBase;
       localparam int unsigned Lane = pair * LanesPerPair + Position / SymsPerRound;
 
+      logic [RegressorW-1:0] regressor;
+
+      assign regressor = RegressorW'($signed(ffe_lms_xline_s6_i[pair][tap+FfeRegAge]));
       assign tap_round[Index] = RoundW'(round_of(Position, ffe_class(tap)));
-      assign tap_match[Index] = lane_group[Lane] == GrpFfe &&
-          lane_regressor[Lane] == ffe_lms_xline_s6_i[pair][tap+FfeRegAge] &&
+      assign tap_match[Index] = lane_group[Lane] == GrpFfe && lane_regressor[Lane] == regressor &&
           lane_coef[Lane] == ffe_lms_coef_i[pair][PortLane] &&
           lane_err[Lane] == slc_lms_out_s9_i[pair].err;
       assign tap_fixed[Index] = tap == FfeMainTap ||
@@ -180,9 +190,11 @@ module lor_lms_chk
       localparam int unsigned Victim = canceller / (NumPairs - 1);
       localparam int unsigned Aggressor = aggressor_of(canceller);
 
+      logic [RegressorW-1:0] regressor;
+
+      assign regressor = RegressorW'($signed(afe_lms_txline_s0_i[Aggressor][tap+TxRegAge]));
       assign tap_round[Index] = RoundW'(round_of(Position, tap % SlotsPerSym));
-      assign tap_match[Index] = lane_group[Lane] == GrpNext &&
-          lane_regressor[Lane] == afe_lms_txline_s0_i[Aggressor][tap+TxRegAge] &&
+      assign tap_match[Index] = lane_group[Lane] == GrpNext && lane_regressor[Lane] == regressor &&
           lane_coef[Lane] == nx_lms_coef_i[canceller][PortLane] &&
           lane_err[Lane] == slc_lms_out_s9_i[Victim].err;
       assign tap_decide[Index] = seq_lms_group_i[GrpNext].enable && slc_lms_qualify_i[Victim];
@@ -218,6 +230,40 @@ module lor_lms_chk
   end
 
   assign tap_visit = tb_i.run ? tap_slot & tap_match : '0;
+
+  // Restart clear
+  // The round that starts with the first phase-0 window after the restart
+  // window writes 0 to every tap that is not fixed.
+  logic clear_armed_q;
+  logic [1:0] clear_wait_q;
+  logic [2:0] clear_left_q;
+  logic clear_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_armed_q <= 1'b0;
+      clear_wait_q  <= '0;
+      clear_left_q  <= '0;
+    end else if (tb_i.run && tb_i.win_edge) begin
+      if (clear_left_q != '0) begin
+        clear_left_q <= clear_left_q - 1'b1;
+      end
+      if (seq_lms_restart_i && tb_i.phase == PhaseW'(SymsPerRound - 1)) begin
+        clear_armed_q <= 1'b0;
+        clear_left_q  <= 3'(SymsPerRound);
+      end else if (seq_lms_restart_i) begin
+        clear_armed_q <= 1'b1;
+        clear_wait_q  <= 2'(SymsPerRound - 2) - 2'(tb_i.phase);
+      end else if (clear_armed_q && clear_wait_q == '0) begin
+        clear_armed_q <= 1'b0;
+        clear_left_q  <= 3'(SymsPerRound);
+      end else if (clear_armed_q) begin
+        clear_wait_q <= clear_wait_q - 1'b1;
+      end
+    end
+  end
+
+  assign clear_now = tb_i.run && clear_left_q != '0;
 
 `ifdef FORMAL
   // Proof helpers
@@ -297,9 +343,12 @@ module lor_lms_chk
     else $error("tap %0d: update decision %0b, expected %0b", index, tap_update[index],
                 tap_decide[index]);
 
+    // A window write may add a write-back, which its own checker places
     a_write_three_later :
     assert property (@(posedge clk_i) disable iff (in_reset)
-        tb_i.run && tap_slot[index] |-> ##3 tap_wen[index] == $past(tap_update[index], 3))
+        tb_i.run && tap_slot[index] |-> ##3
+        tap_wen[index] == $past(tap_update[index] || (clear_now && !tap_fixed[index]), 3) ||
+        tap_wen[index] && $past(csr_lms_coef_req_i.req && csr_lms_coef_req_i.write, 3))
     else $error("tap %0d: write enable is not the decision of three cycles before", index);
 
     a_fixed_never_written :

@@ -5,15 +5,16 @@ NUM_NEXT = NUM_PAIRS * (NUM_PAIRS - 1)
 FFE_TAPS = 16
 DFE_TAPS = 24
 FFE_CLASSES = (5, 5, 6)
-FFE_MAIN_TAP = 2
-FFE_PRE_TAP = 1
-TX_REG_AGE = 11
+FFE_MAIN_TAP = 4
+FFE_PRE_TAP = FFE_MAIN_TAP - 1
+TX_REG_AGE = 9 + FFE_MAIN_TAP
 FFE_REG_AGE = 3
 FFE_LINE_DEPTH = FFE_TAPS + FFE_REG_AGE
 ROUND = 12
 
 ERR_W = 14
 TX_W = 10
+FFE_IN_W = 13
 COEF_W = 26
 GUARD = 8
 REG_WIDTH = {"ec_head": 18 + GUARD, "ec_tail": 12 + GUARD, "next": 14 + GUARD,
@@ -136,3 +137,81 @@ def all_taps():
             v = DFE_TAPS * p + k - 1
             taps.append(Tap("dfe", p, k, "slc", (v // ROUND,), v % ROUND, p, p, k - 1))
     return taps
+
+
+# Step normalization of the canceller groups
+GAIN_FRAC = 8
+MU_LIMIT = 31
+NORMALIZED = ("ec_head", "ec_tail", "next")
+
+
+def gain_exponent(gain):
+    """msb(g) - 8, and -8 for a zero gain."""
+    return gain.bit_length() - 1 - GAIN_FRAC if gain else -GAIN_FRAC
+
+
+def step_shift(group, mu, gain):
+    """The shift an update of this group uses, with the victim pair's gain g."""
+    if group not in NORMALIZED:
+        return mu
+    return min(max(mu + gain_exponent(gain), 0), MU_LIMIT)
+
+
+# Restart clear
+def clear_round(restart_window):
+    """The four windows whose write-backs write 0 after a restart window."""
+    first = (restart_window // 4 + 1) * 4
+    return range(first, first + 4)
+
+
+# Coefficient window
+WINDOW_NEXT = 0x400
+WINDOW_FFE = 0x800
+WINDOW_DFE = 0x840
+WINDOW_END = 0x8C0
+# Cycles from the request to its slot, and from the slot to done
+FIRST_SLOT = 3
+READ_DONE = 2
+WRITE_DONE = 3
+ERROR_DONE = 2
+WINDOW_BOUND = {"read": 16, "write": 17}
+
+
+def window_key(index, pair_map):
+    """(kind, owner, tap) that a word index addresses, or None."""
+    if index < WINDOW_NEXT:
+        pair, tap = index >> 8, index & 0xFF
+        return ("echo", pair, tap) if tap < EC_TAPS else None
+    if index < WINDOW_FFE:
+        canceller, tap = (index - WINDOW_NEXT) >> 6, index & 0x3F
+        return ("next", canceller, tap) if canceller < NUM_NEXT and tap < NEXT_TAPS else None
+    if index < WINDOW_DFE:
+        return ("ffe", (index >> 4) & 3, index & 0xF)
+    if index < WINDOW_END:
+        lane, tap = (index - WINDOW_DFE) >> 5, (index - WINDOW_DFE) & 0x1F
+        return ("dfe", pair_map[lane], tap + 1) if tap < DFE_TAPS else None
+    return None
+
+
+def window_index(kind, owner, tap, pair_map=None):
+    """Word index of a tap. DFE taps are addressed by the logical lane of their pair."""
+    if kind == "echo":
+        return (owner << 8) + tap
+    if kind == "next":
+        return WINDOW_NEXT + (owner << 6) + tap
+    if kind == "ffe":
+        return WINDOW_FFE + (owner << 4) + tap
+    return WINDOW_DFE + (list(pair_map).index(owner) << 5) + tap - 1
+
+
+def refused(tap, ref_pair):
+    """A write to a tap without an adapted register."""
+    return tap.kind == "ffe" and (tap.index == FFE_MAIN_TAP or
+                                  (tap.index == FFE_PRE_TAP and tap.owner == ref_pair))
+
+
+def written_value(tap, wdata):
+    """The register a write stores: the low w + 8 bits, sign-extended."""
+    width = REG_WIDTH[tap.group]
+    value = wdata & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value

@@ -14,6 +14,13 @@ import lms_model as m
 GROUP_CTRL_W = 11
 SLICER_OUT_W = 66
 SLICER_ERR_LSB = 10
+GAIN_W = 16
+# csr_cfg_t from the top: start, role, ref_pair, 4 skews, then the pair map
+CFG_REF_PAIR_FROM_TOP = 4
+CFG_PAIR_MAP_FROM_TOP = 28
+# coef_req_t is req, write, index, wdata and coef_rsp_t is done, err, rdata
+REQ_W = 47
+INDEX_W = 13
 
 m.configure(os.environ.get("LOR_LMS_SIZE", "reduced"))
 
@@ -66,12 +73,28 @@ class Scenario:
     def tx(self, rng):
         return rng.randrange(-(1 << (m.TX_W - 1)), 1 << (m.TX_W - 1))
 
+    def xf(self, rng):
+        return rng.randrange(-(1 << (m.FFE_IN_W - 1)), 1 << (m.FFE_IN_W - 1))
+
     def coef(self, rng, group):
         width = m.REG_WIDTH[group]
         return rng.randrange(-(1 << (width - 1)), 1 << (width - 1))
 
     def ref_pair(self, rng, window):
         return rng.randrange(m.NUM_PAIRS)
+
+    def gain(self, rng, pair):
+        return 256
+
+    def pair_map(self, rng, window):
+        return [0, 1, 2, 3]
+
+    def restart(self, rng, window):
+        return False
+
+    # Coefficient window traffic: None for no access, or (write, index, data, gap)
+    def access(self, rng, bench):
+        return None
 
 
 class Bench:
@@ -82,6 +105,7 @@ class Bench:
         self.taps = m.all_taps()
         self.by_round = defaultdict(list)
         self.owner = {}
+        self.tap_by_key = {(t.kind, t.owner, t.index): t for t in self.taps}
         for tap in self.taps:
             self.by_round[tap.round_pos].append(tap)
             self.owner[(tap.port, flat(tap.port, tap.port_lane), tap.round_pos)] = tap
@@ -93,6 +117,15 @@ class Bench:
         self.qualify = [0] * m.NUM_PAIRS
         self.ctrl = {g: (0, 0, 0) for g in m.GROUPS}
         self.ref_pair = 0
+        self.gain = [256] * m.NUM_PAIRS
+        self.pair_map = [0, 1, 2, 3]
+        self.restart = False
+        self.clear_windows = set()
+        self.window = -1
+        self.total = 3 * (scenario.windows + 1) + 3
+        self.access = None
+        self.next_access = 0
+        self.window_written = set()
         self.pending = defaultdict(dict)
         self.writes = defaultdict(list)
         self.stats = Counter()
@@ -101,7 +134,7 @@ class Bench:
     def check_sizes(self):
         dut = self.dut
         assert len(dut.afe_lms_txline_s0_i) == m.NUM_PAIRS * m.TX_LINE_DEPTH * m.TX_W
-        assert len(dut.ffe_lms_xline_s6_i) == m.NUM_PAIRS * m.FFE_LINE_DEPTH * m.TX_W
+        assert len(dut.ffe_lms_xline_s6_i) == m.NUM_PAIRS * m.FFE_LINE_DEPTH * m.FFE_IN_W
         assert len(dut.slc_lms_out_s9_i) == m.NUM_PAIRS * SLICER_OUT_W
         assert len(dut.seq_lms_group_i) == len(m.GROUPS) * GROUP_CTRL_W
         for port, (name_in, _, name_wen, lanes) in PORTS.items():
@@ -113,20 +146,26 @@ class Bench:
         rng, sc = self.rng, self.sc
         for p in range(m.NUM_PAIRS):
             self.tx_line[p] = [sc.tx(rng)] + self.tx_line[p][:-1]
-            self.ffe_line[p] = [sc.tx(rng)] + self.ffe_line[p][:-1]
+            self.ffe_line[p] = [sc.xf(rng)] + self.ffe_line[p][:-1]
             self.dec_hist[p] = [rng.randrange(2)] + self.dec_hist[p][:-1]
             self.err[p] = sc.err(rng)
             self.qualify[p] = int(rng.random() < sc.qualify_prob)
         for g in m.GROUPS:
             self.ctrl[g] = (int(rng.random() < sc.enable_prob), sc.mu(rng, g), sc.leak(rng, g))
         self.ref_pair = sc.ref_pair(rng, window)
+        self.gain = [sc.gain(rng, p) for p in range(m.NUM_PAIRS)]
+        self.pair_map = sc.pair_map(rng, window)
+        self.restart = sc.restart(rng, window)
+        if self.restart:
+            self.clear_windows.update(m.clear_round(window))
+            self.stats["restart"] += 1
 
     def drive_window(self):
         dut = self.dut
         dut.afe_lms_txline_s0_i.value = pack(
             [v for p in range(m.NUM_PAIRS) for v in self.tx_line[p]], m.TX_W)
         dut.ffe_lms_xline_s6_i.value = pack(
-            [v for p in range(m.NUM_PAIRS) for v in self.ffe_line[p]], m.TX_W)
+            [v for p in range(m.NUM_PAIRS) for v in self.ffe_line[p]], m.FFE_IN_W)
         dut.slc_lms_dec_hist_s9_i.value = pack(
             [b for p in range(m.NUM_PAIRS) for b in self.dec_hist[p]], 1)
         dut.slc_lms_out_s9_i.value = pack(
@@ -138,11 +177,14 @@ class Bench:
             words.append((enable << 10) | (mu << 5) | lam)
         dut.seq_lms_group_i.value = pack(words, GROUP_CTRL_W)
         cfg_w = len(dut.cfg_i)
-        dut.cfg_i.value = self.ref_pair << (cfg_w - 4)
+        dut.cfg_i.value = ((self.ref_pair << (cfg_w - CFG_REF_PAIR_FROM_TOP)) |
+                           (pack(self.pair_map, 2) << (cfg_w - CFG_PAIR_MAP_FROM_TOP)))
+        dut.rxf_lms_gain_i.value = pack(self.gain, GAIN_W)
+        dut.seq_lms_restart_i.value = int(self.restart)
 
     def regressor(self, tap):
         if tap.kind == "ffe":
-            return to_signed(self.ffe_line[tap.source_pair][tap.age], m.TX_W)
+            return to_signed(self.ffe_line[tap.source_pair][tap.age], m.FFE_IN_W)
         if tap.kind == "dfe":
             return -1 if self.dec_hist[tap.source_pair][tap.age] else 1
         return to_signed(self.tx_line[tap.source_pair][tap.age], m.TX_W)
@@ -155,6 +197,14 @@ class Bench:
         if tap.fixed(self.ref_pair):
             self.stats["fixed"] += 1
             return False, None
+        if self.window in self.clear_windows:
+            self.stats["clear"] += 1
+            return True, 0
+        shift = m.step_shift(tap.group, mu, self.gain[tap.err_pair])
+        if shift != mu:
+            self.stats["norm_clamp" if shift in (0, m.MU_LIMIT) else
+                       "norm_up" if shift > mu else "norm_down"] += 1
+        mu = shift
         if not enable:
             self.stats["skip_disabled"] += 1
             return False, None
@@ -195,9 +245,9 @@ class Bench:
             words = unpack(int(getattr(self.dut, name_out).value), m.COEF_W, count)
             for index in range(count):
                 tap, decide, value = expected.get(index_key := (port, index), (None, False, None))
-                if wens[index] != int(decide):
+                if wens[index] != int(bool(decide)):
                     self.errors.append(f"cycle {cycle} {index_key} {tap}: write enable "
-                                       f"{wens[index]}, expected {int(decide)}")
+                                       f"{wens[index]}, expected {int(bool(decide))}")
                     continue
                 if not decide:
                     continue
@@ -206,12 +256,108 @@ class Bench:
                     self.errors.append(f"cycle {cycle} {tap}: wrote {seen}, expected {value}")
                 self.regs[tap] = seen
                 self.writes[tap].append(cycle)
+                if decide != "window":
+                    self.window_written.discard(tap)
+
+    # Coefficient window
+    def slot_of(self, cycle):
+        """Whether a cycle lies in a window, and its round cycle."""
+        window = cycle // 3 - 1
+        return window >= 0 and cycle < self.total - 3, 3 * (window % 4) + cycle % 3
+
+    def start_access(self, cycle, write, index, data):
+        key = m.window_key(index, self.pair_map)
+        tap = self.tap_by_key.get(key) if key else None
+        access = {"write": write, "index": index, "data": data, "start": cycle, "tap": tap}
+        if tap is None:
+            access.update(done=cycle + m.ERROR_DONE, err=1)
+            self.stats["unmapped"] += 1
+        elif write and m.refused(tap, self.ref_pair):
+            access.update(done=cycle + m.ERROR_DONE, err=1)
+            self.stats["refused"] += 1
+        else:
+            slot = cycle + m.FIRST_SLOT
+            while self.slot_of(slot) != (True, tap.round_pos):
+                slot += 1
+            access.update(slot=slot, done=slot + (m.WRITE_DONE if write else m.READ_DONE),
+                          err=0)
+            bound = m.WINDOW_BOUND["write" if write else "read"]
+            if access["done"] - cycle > bound:
+                self.errors.append(f"model: {tap} done {access['done'] - cycle} > {bound}")
+        self.access = access
+
+    def window_step(self, cycle):
+        """Check the response of this cycle and drive the request for it."""
+        rsp = int(self.dut.lms_csr_coef_rsp_o.value)
+        done, err, rdata = rsp >> 33 & 1, rsp >> 32 & 1, rsp & 0xFFFFFFFF
+        access = self.access
+        if done and access is None:
+            self.errors.append(f"cycle {cycle}: done without a request")
+        if access is not None and (done or cycle > access["done"]):
+            if not done:
+                self.errors.append(f"cycle {cycle}: {access} not done in time")
+            elif cycle != access["done"] or err != access["err"]:
+                self.errors.append(f"cycle {cycle}: done err {err}, expected cycle "
+                                   f"{access['done']} err {access['err']} for {access}")
+            elif not access["write"] and not err and to_signed(rdata, 32) != access["expect"]:
+                self.errors.append(f"cycle {cycle}: read {to_signed(rdata, 32)}, expected "
+                                   f"{access['expect']} for {access['tap']}")
+            self.drive_request(access)
+            self.access = None
+            self.next_access = cycle + 1
+            return
+        if access is None and cycle >= self.next_access and cycle < self.total - 40:
+            pick = self.sc.access(self.rng, self)
+            if pick is None:
+                self.next_access = cycle + 1
+            else:
+                write, index, data, gap = pick
+                if gap:
+                    self.next_access = cycle + gap
+                else:
+                    self.start_access(cycle, write, index, data)
+        self.drive_request(self.access)
+
+    def drive_request(self, access):
+        if access is None:
+            self.dut.csr_lms_coef_req_i.value = 0
+            return
+        word = ((1 << (REQ_W - 1)) | (int(access["write"]) << (REQ_W - 2)) |
+                (access["index"] << 32) | (access["data"] & 0xFFFFFFFF))
+        self.dut.csr_lms_coef_req_i.value = word
+
+    def window_slot(self, cycle):
+        """In the access's slot: take the read word or replace the write-back."""
+        access = self.access
+        if access is None or access.get("slot") != cycle:
+            return
+        tap = access["tap"]
+        if not access["write"]:
+            access["expect"] = self.regs[tap]
+            self.stats["read"] += 1
+            if tap in self.window_written:
+                self.stats["readback_written"] += 1
+            return
+        key = (tap.port, flat(tap.port, tap.port_lane))
+        _, decide, _ = self.pending[cycle + 3][key]
+        if self.window in self.clear_windows:
+            self.stats["write_in_clear"] += 1
+        elif decide:
+            self.stats["write_over_update"] += 1
+        elif not self.ctrl[tap.group][0]:
+            self.stats["write_over_disabled"] += 1
+        else:
+            self.stats["write_over_unqualified"] += 1
+        self.stats[f"write_{tap.kind}"] += 1
+        self.pending[cycle + 3][key] = (tap, "window", m.written_value(tap, access["data"]))
+        self.window_written.add(tap)
 
     async def reset(self):
         dut = self.dut
         dut.rst_ni.value = 0
         dut.tb_i.value = 0
         dut.cfg_i.value = 0
+        dut.csr_lms_coef_req_i.value = 0
         for port, (name_in, _, _, _) in PORTS.items():
             getattr(dut, name_in).value = 0
         self.drive_window()
@@ -224,7 +370,7 @@ class Bench:
         self.check_sizes()
         await self.reset()
         # Two cycles before the first strobe belong to no window
-        total = 3 * (self.sc.windows + 1) + 3
+        total = self.total
         for cycle in range(total):
             if cycle > 0:
                 await FallingEdge(self.dut.clk_i)
@@ -234,8 +380,10 @@ class Bench:
             run = window >= 0 and cycle < total - 3
             phase = window % 4
             if slot == 0 and run:
+                self.window = window
                 self.new_window(window)
                 self.drive_window()
+            self.window_step(cycle)
             round_pos = 3 * phase + slot
             self.dut.tb_i.value = (run << 5) | ((slot == 2) << 4) | (slot << 2) | phase
             self.drive_coefs(round_pos)
@@ -244,6 +392,7 @@ class Bench:
                     decide, value = self.expect(tap)
                     self.pending[cycle + 3][(tap.port, flat(tap.port, tap.port_lane))] = (
                         tap, decide, value)
+                self.window_slot(cycle)
         self.dut._log.info("model events: %s", dict(sorted(self.stats.items())))
         assert not self.errors, f"{len(self.errors)} mismatches, first: " + "; ".join(
             self.errors[:8])
@@ -280,6 +429,10 @@ class Extremes(Scenario):
     def tx(self, rng):
         return rng.choice([-(1 << (m.TX_W - 1)), (1 << (m.TX_W - 1)) - 1,
                            rng.randrange(-(1 << (m.TX_W - 1)), 1 << (m.TX_W - 1))])
+
+    def xf(self, rng):
+        return rng.choice([-(1 << (m.FFE_IN_W - 1)), (1 << (m.FFE_IN_W - 1)) - 1,
+                           rng.randrange(-(1 << (m.FFE_IN_W - 1)), 1 << (m.FFE_IN_W - 1))])
 
     def coef(self, rng, group):
         top = 1 << (m.REG_WIDTH[group] - 1)
@@ -363,3 +516,151 @@ async def every_tap_once_per_round(dut):
         if gaps - {12}:
             problems.append(f"{tap} write gaps {sorted(gaps)}")
     assert not problems, f"{len(problems)} problems: " + "; ".join(problems[:8])
+
+
+class Gains(Scenario):
+    """Canceller steps under gains from zero to full scale."""
+
+    enable_prob = 1.0
+    qualify_prob = 1.0
+
+    def gain(self, rng, pair):
+        return rng.choice([0, 1, 3, 255, 256, 257, 700, 4096, 65535, rng.randrange(1 << 16)])
+
+    def mu(self, rng, group):
+        return rng.choice([0, 1, 4, rng.randrange(4, 28), 28, 31])
+
+
+@cocotb.test()
+async def gain_normalization(dut):
+    bench = Bench(dut, Gains(), seed=6)
+    await bench.run()
+    bench.require("norm_up", "norm_down", "norm_clamp")
+
+
+class WindowTraffic(Scenario):
+    """Reads and writes of random taps while the engine adapts."""
+
+    windows = 900
+    enable_prob = 0.7
+    qualify_prob = 0.6
+
+    def pair_map(self, rng, window):
+        return rng.sample(range(m.NUM_PAIRS), m.NUM_PAIRS)
+
+    # REF_PAIR only changes while the sequencer is idle
+    def ref_pair(self, rng, window):
+        return 1
+
+    def unmapped(self, rng):
+        return rng.choice([
+            (rng.randrange(m.NUM_PAIRS) << 8) + rng.randrange(m.EC_TAPS, 256),
+            m.WINDOW_NEXT + (rng.randrange(m.NUM_NEXT, 16) << 6) + rng.randrange(64),
+            m.WINDOW_NEXT + (rng.randrange(m.NUM_NEXT) << 6) + rng.randrange(m.NEXT_TAPS, 64),
+            m.WINDOW_DFE + (rng.randrange(m.NUM_PAIRS) << 5) + rng.randrange(m.DFE_TAPS, 32),
+            rng.randrange(m.WINDOW_END, 1 << INDEX_W),
+        ])
+
+    def tap_access(self, rng, bench, tap, write):
+        index = m.window_index(tap.kind, tap.owner, tap.index, bench.pair_map)
+        return write, index, rng.getrandbits(32), 0
+
+    def access(self, rng, bench):
+        if rng.random() < 0.3:
+            return False, 0, 0, rng.choice([1, 2, 5])
+        if rng.random() < 0.08:
+            return rng.random() < 0.5, self.unmapped(rng), rng.getrandbits(32), 0
+        if rng.random() < 0.05:
+            pair = rng.randrange(m.NUM_PAIRS)
+            tap = bench.tap_by_key[("ffe", pair, rng.choice([m.FFE_MAIN_TAP, m.FFE_PRE_TAP]))]
+            return self.tap_access(rng, bench, tap, True)
+        return self.tap_access(rng, bench, rng.choice(bench.taps), rng.random() < 0.5)
+
+
+@cocotb.test()
+async def window_collisions(dut):
+    bench = Bench(dut, WindowTraffic(), seed=7)
+    await bench.run()
+    bench.require("read", "write_over_update", "write_over_disabled", "write_over_unqualified",
+                  "unmapped", "refused", "write_echo", "write_ffe", "write_next", "write_dfe")
+
+
+class WriteThenRead(WindowTraffic):
+    """Every write is read back at once, so held taps must return it exactly."""
+
+    last = None
+
+    def access(self, rng, bench):
+        if self.last is not None:
+            tap, self.last = self.last, None
+            return self.tap_access(rng, bench, tap, False)
+        tap = rng.choice(bench.taps)
+        if m.refused(tap, bench.ref_pair):
+            return self.tap_access(rng, bench, tap, False)
+        self.last = tap
+        return self.tap_access(rng, bench, tap, True)
+
+
+class Frozen(WriteThenRead):
+    """Every group frozen, as FREEZE or the DFE in export leaves it."""
+
+    enable_prob = 0.0
+    qualify_prob = 1.0
+
+
+@cocotb.test()
+async def window_frozen_groups(dut):
+    bench = Bench(dut, Frozen(), seed=8)
+    await bench.run()
+    bench.require("read", "readback_written", "write_over_disabled")
+
+
+class Unqualified(WriteThenRead):
+    """Every group on but no error qualified, as in a clip freeze or quiet."""
+
+    enable_prob = 1.0
+    qualify_prob = 0.0
+
+
+@cocotb.test()
+async def window_unqualified(dut):
+    bench = Bench(dut, Unqualified(), seed=9)
+    await bench.run()
+    bench.require("read", "readback_written", "write_over_unqualified")
+
+
+class Restarts(WindowTraffic):
+    """Restarts in every round phase, after the first of which the groups stay off as in AGC."""
+
+    windows = 200
+    enable_prob = 1.0
+    qualify_prob = 1.0
+    restart_windows = tuple(range(41, 190, 21))
+
+    def restart(self, rng, window):
+        return window in self.restart_windows
+
+    def new_enable(self, window):
+        return window < self.restart_windows[0]
+
+
+@cocotb.test()
+async def restart_clear(dut):
+    scenario = Restarts()
+    bench = Bench(dut, scenario, seed=10)
+    original = bench.new_window
+
+    def new_window(window):
+        original(window)
+        if not scenario.new_enable(window):
+            for group, (_, mu, lam) in bench.ctrl.items():
+                bench.ctrl[group] = (0, mu, lam)
+            bench.drive_window()
+
+    bench.new_window = new_window
+    await bench.run()
+    bench.require("restart", "clear", "write_in_clear", "read")
+    # After the last clear only window writes may have left a tap nonzero
+    left = [t for t in bench.taps if bench.regs[t] != 0 and not t.fixed(bench.ref_pair) and
+            t not in bench.window_written]
+    assert not left, f"taps not cleared: {left[:5]}"
