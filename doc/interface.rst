@@ -78,7 +78,7 @@ Ports
      - out
      - 2
      - Transmit mode the PCS must use: 0 silence (idle), 1 PAM-2 training
-       (AGC to export), 2 data
+       (AGC to export), 2 data (data, quiet and refresh)
    * - ``pcs_lpi_i``
      - in
      - 1
@@ -114,7 +114,8 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - Low while ``lor_csr`` is in reset, otherwise high (zero wait states)
+     - Low while ``lor_csr`` is in reset and while a coefficient window
+       access waits for ``lor_lms``, otherwise high (zero wait states)
    * - ``pslverr_o``
      - out
      - 1
@@ -146,7 +147,10 @@ waits and then completes normally. The datapath comes out of soft reset two
 cycles after ``CTRL.SOFT_RESET`` is cleared. Its first strobe is in its third
 cycle out of reset, five cycles after the cycle in which the clearing write
 completes, and the word sampled there is word 0. Setting the bit idles the
-outputs from the third cycle after the write completes.
+outputs from the third cycle after the write completes. ``STATUS.DP_READY``
+comes from a flag register of the datapath, so it is set from the datapath's
+second cycle out of reset, one cycle before its first strobe, and clears in the
+cycle in which the datapath enters reset.
 
 Register writes and the datapath
 --------------------------------
@@ -190,18 +194,18 @@ its value while ``PSEL`` is low.
      - RO
      - 0
      - [3:0] STATE, [4] EXPORT_READY (state is export), [5] DP_READY,
-       [6] DATA_MODE (state is data, quiet or refresh)
+       [6] DATA_MODE (state is data, quiet or refresh), [7] PHASE_ACQUIRED,
+       [8] DIAG_BUSY, [12+p] MSE_ALARM of pair p
    * - 0x000C
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] EXPORT_READY (export entered), [1] DATA_MODE (export to data
-       switch), [2] CLIP (any pair clipped)
+     - [8:0] interrupt bits, listed under Interrupts
    * - 0x0010
      - IRQ_ENABLE
      - RW
      - 0
-     - Same bits as IRQ_STATUS
+     - [8:0] enable of the IRQ_STATUS bit in the same position
    * - 0x0014
      - DURATION_AGC
      - RW
@@ -210,12 +214,12 @@ its value while ``PSEL`` is low.
    * - 0x0018
      - DURATION_ECHO
      - RW
-     - 120000
+     - 60000
      - [19:0] windows
    * - 0x001C
      - DURATION_FFE
      - RW
-     - 80000
+     - 100000
      - [19:0] windows
    * - 0x0020
      - DURATION_NEXT
@@ -225,7 +229,7 @@ its value while ``PSEL`` is low.
    * - 0x0024
      - DURATION_DFE
      - RW
-     - 60000
+     - 100000
      - [19:0] windows
    * - 0x0028
      - DURATION_REFRESH
@@ -235,28 +239,28 @@ its value while ``PSEL`` is low.
    * - 0x0030
      - GROUP_EC_HEAD
      - RW
-     - 0x02000D0A
+     - 0x02000907
      - [4:0] MU_ACQ, [12:8] MU_TRACK, [20:16] LEAK, [27:24] START,
        [31] FREEZE
    * - 0x0034
      - GROUP_EC_TAIL
      - RW
-     - 0x0200110E
+     - 0x02000B09
      - as above
    * - 0x0038
      - GROUP_NEXT
      - RW
-     - 0x04000F0C
+     - 0x04000B09
      - as above
    * - 0x003C
      - GROUP_FFE
      - RW
-     - 0x03000A07
+     - 0x03000C09
      - as above
    * - 0x0040
      - GROUP_DFE
      - RW
-     - 0x05000200
+     - 0x03000100
      - as above
    * - 0x0044
      - LOOP_START
@@ -266,7 +270,7 @@ its value while ``PSEL`` is low.
    * - 0x0048
      - LOOP_GAIN
      - RW
-     - 0x0E0C0610
+     - 0x0801060A
      - [4:0] GAIN_SHIFT, [12:8] BLW_SHIFT, [20:16] TED_KP, [28:24] TED_KI
    * - 0x004C
      - GAIN_INIT
@@ -276,7 +280,7 @@ its value while ``PSEL`` is low.
    * - 0x0050
      - AGC
      - RW
-     - 0x01800300
+     - 0x01000200
      - [10:0] HIGH, [26:16] LOW
    * - 0x0054
      - IMPULSE
@@ -323,20 +327,236 @@ its value while ``PSEL`` is low.
      - RO
      - 128
      - [15:0] digital gain of pair p
+   * - 0x00C0
+     - TED_CTRL
+     - RW
+     - 3
+     - [7:0] TARGET, [15:8] SLEW (windows per code step in the master role),
+       [18:16] DEADBAND (codes)
+   * - 0x00C4
+     - TED_ACQUIRE
+     - RW
+     - 0
+     - [15:0] windows inside the deadband before the master-role integrator
+       holds
+   * - 0x00C8
+     - MSE_THRESH_ECHO
+     - RW
+     - 0
+     - Convergence threshold of the echo phase
+   * - 0x00CC
+     - MSE_THRESH_FFE
+     - RW
+     - 0
+     - Convergence threshold of the FFE phase
+   * - 0x00D0
+     - MSE_THRESH_NEXT
+     - RW
+     - 0
+     - Convergence threshold of the NEXT phase
+   * - 0x00D4
+     - MSE_THRESH_DFE
+     - RW
+     - 0
+     - Convergence threshold of the DFE phase
+   * - 0x00D8
+     - MSE_THRESH_DATA
+     - RW
+     - 0
+     - Threshold of the check at the end of the DFE phase
+   * - 0x00DC
+     - ALARM_CTRL
+     - RW
+     - 0
+     - [15:0] HOLDOFF (windows), [19:16] RETRAIN_STATE, [31] ENABLE
+   * - 0x00E0
+     - ALARM_THRESH
+     - RW
+     - 0
+     - MSE alarm threshold
+   * - 0x00E4
+     - DIAG_CTRL
+     - RW
+     - 0
+     - [0] START (reads 0), [5:4] PAIR, [15:8] FIRST_TAP,
+       [31:16] TAP_LENGTH (distance units per tap)
+   * - 0x00E8
+     - RESTARTS
+     - RO
+     - 0
+     - [15:0] start-up restarts, [31:16] retrains, both saturating
+   * - 0x00F0 + 4p
+     - SNR_p
+     - RO
+     - 0xFFFF
+     - [15:0] SNR of pair p
+   * - 0x0100
+     - DIAG_TAP
+     - RO
+     - 0
+     - [7:0] echo tap of the largest reflection
+   * - 0x0104
+     - DIAG_AMPLITUDE
+     - RO
+     - 0
+     - [17:0] signed amplitude on the head-tap LSB scale, sign-extended to
+       32 bits
+   * - 0x0108
+     - DIAG_DISTANCE
+     - RO
+     - 0
+     - [23:0] DIAG_TAP times TAP_LENGTH
    * - 0x8000 to 0xFFFC
      - coefficient window
      - RW
      - 0
-     - Not built yet. Every access completes with ``PSLVERR``
+     - Adaptive tap registers, listed under Coefficient window
+
+The timing, threshold, alarm and diagnostics fields are used as the
+specification states in its Timing loop, Sequencer and Monitor sections,
+which also give the units of the MSE thresholds and the format of ``SNR_p``.
+A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start
+high for exactly one window, the window in which that write takes effect
+under the rule above, together with the ``PAIR``, ``FIRST_TAP`` and
+``TAP_LENGTH`` written with it. Two starts that would take effect in the same
+window give one start, and a start written while ``STATUS.DP_READY`` is low is
+dropped.
+
+Interrupts
+----------
+
+Every source is a one-cycle event pulse from the datapath. An event sets its
+``IRQ_STATUS`` bit at the end of the cycle in which it pulses, whether the bit
+is enabled or not, and the bit stays set until software writes 1 to it.
+``irq_o`` is high while any set bit is enabled, one cycle later than the
+registers. The window of each pulse is given in the specification's
+Interrupt events table (Sequencer section).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - EXPORT_READY
+     - The sequencer enters export
+   * - 1
+     - DATA_MODE
+     - The switch from export to data
+   * - 2
+     - CLIP
+     - A clipped word on any pair
+   * - 3
+     - STATE
+     - Any change of ``STATUS.STATE``
+   * - 4
+     - MSE_ALARM
+     - The MSE alarm of a pair fires and starts a retrain
+   * - 5
+     - RETRAIN
+     - A retrain starts
+   * - 6
+     - RESTART
+     - The start-up restarts from AGC
+   * - 7
+     - IMPULSE
+     - An impulse event on any pair
+   * - 8
+     - DIAG_DONE
+     - A diagnostics search finishes
+
+Coefficient window
+------------------
+
+The window gives software the full register of every adaptive tap, guard
+bits included. A read returns the register sign-extended to 32 bits. A write
+takes the low bits of ``PWDATA`` up to the register width and ignores the
+rest, so writing back a value that was read restores the tap exactly. A tap
+has no byte lanes, so a window write must have every ``PSTRB`` bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Byte address
+     - Taps
+     - Register bits
+   * - Echo of physical pair ``p``
+     - 0x8000 + 0x400 p + 4 j
+     - ``j`` from 0 to ``EcTaps - 1`` (223, reduced size 31)
+     - 26 for the head (``j < EcHeadTaps``), 20 for the tail
+   * - NEXT canceller ``c = 3 p + i``
+     - 0x9000 + 0x100 c + 4 j
+     - ``j`` from 0 to ``NextTaps - 1`` (47, reduced size 11)
+     - 22
+   * - FFE of physical pair ``p``
+     - 0xA000 + 0x40 p + 4 k
+     - ``k`` from 0 to 15
+     - 22
+   * - DFE of logical lane ``i``
+     - 0xA100 + 0x80 i + 4 (k - 1)
+     - ``k`` from 1 to 24
+     - 20
+
+The NEXT canceller numbering is the one of the specification's Cancellers
+section. The DFE block is addressed by logical lane, so it follows
+``PAIR_MAP``. For example, FFE tap 3 of physical pair 2 is at 0xA08C, and the
+first DFE tap of logical lane 1 is at 0xA180.
+
+``lor_csr`` passes a window access to ``lor_lms`` from its first access
+cycle and holds ``PREADY`` low until ``lor_lms`` answers. The access phase of
+a read lasts at most 17 cycles and that of a write at most 18. The
+specification's Coefficient window section derives these bounds and says
+which value a read returns and where a write lands. Plain registers keep zero
+wait states. An access completes with ``PSLVERR`` and without effect, and a
+read returns 0, in these cases:
+
+* the address is in the window but outside every block (for example echo
+  tap 224 of pair 0 at 0x8380, DFE tap 25 of lane 0 at 0xA160, and every
+  address from 0xA300 up), answered with no wait,
+* ``STATUS.DP_READY`` is low in the setup cycle, answered with no wait,
+* a write has ``PSTRB`` other than 0xF, answered with no wait,
+* a write to the fixed FFE main tap of any pair or to the pinned precursor of
+  the reference pair (``CTRL.REF_PAIR``), which have no adapted register,
+  answered in the third access cycle,
+* ``STATUS.DP_READY`` falls before ``lor_lms`` answers, in which case the
+  transfer completes in the first cycle with ``DP_READY`` low.
 
 Requests that meet
 ------------------
 
-* A register write and a datapath event in the same window: the write takes
-  effect from the window given above. The event uses the old value.
-* ``IRQ_STATUS`` set and W1C clear of the same bit in one cycle: the bit stays
-  set, so no event is lost.
-* ``CTRL.SOFT_RESET`` written while the datapath is in reset: it stays in reset
-  for as long as the bit is set.
-* Coefficient window access while ``STATUS.DP_READY`` is low: ``PSLVERR``, no
-  effect.
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A register write and a datapath event in the same window
+     - The event uses the old value. The write takes effect from the window
+       given above
+   * - An event and a W1C clear of the same ``IRQ_STATUS`` bit in one cycle
+     - The bit stays set, so no event is lost
+   * - A write to ``IRQ_ENABLE`` and an event of that bit in one cycle
+     - The order is free. The status bit is set either way and ``irq_o``
+       rises two cycles later
+   * - A write to an ``MSE_THRESH``, ``ALARM_THRESH`` or ``ALARM_CTRL``
+       field while a phase or the alarm is running
+     - The sequencer compares against the value held in each window, so the
+       new value counts from the window in which the write takes effect. A
+       threshold raised above the MSE can end a phase at its next check
+   * - ``DIAG_CTRL.START`` written while ``STATUS.DIAG_BUSY`` is set
+     - The start is ignored and the search in progress runs on
+   * - ``CTRL.SOFT_RESET`` written while the datapath is in reset
+     - It stays in reset for as long as the bit is set
+   * - A coefficient window access while ``STATUS.DP_READY`` is low
+     - ``PSLVERR``, no effect
+   * - A coefficient window access and a soft reset. One transfer at a time
+       means the write that sets ``CTRL.SOFT_RESET`` ends first, and
+       ``DP_READY`` falls in the second cycle after it, in the access phase of a
+       window access that starts right behind it
+     - The access completes with ``PSLVERR`` in the first cycle with
+       ``DP_READY`` low. A read returns 0, and a write is lost with every
+       other coefficient when the datapath reset clears them
+   * - A coefficient window access and an LMS update of the same tap
+     - A read returns one whole register and a write is never lost under an
+       update, as the specification's Coefficient window section states

@@ -1,9 +1,11 @@
 // APB4 register block
 //
-// A zero-wait-state APB4 slave holds the control and schedule registers, reads
-// the datapath status and raises the interrupt. The datapath never sees the
-// registers directly. It gets a shadow copy that we load at every window edge,
-// so a setting changes only between two windows.
+// An APB4 slave holds the control and schedule registers, reads the datapath
+// status and raises the interrupt. The datapath never sees the registers
+// directly. It gets a shadow copy that we load at every window edge, so a
+// setting changes only between two windows. Registers answer with no wait
+// states, while a coefficient window access is passed to lor_lms and waits for
+// its answer.
 module lor_csr
   import lor_pkg::*;
 (
@@ -31,13 +33,18 @@ module lor_csr
     input logic dp_csr_ready_i,
     input csr_status_t dp_csr_status_i,
     input logic rxf_csr_clip_event_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The clip event comes from lor_rxfront instead
+    input irq_events_t dp_csr_irq_events_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input coef_rsp_t lms_csr_coef_rsp_i,
+    output coef_req_t csr_lms_coef_req_o,
     output logic csr_rst_soft_reset_o,
     output csr_cfg_t csr_all_cfg_o
 );
 
   localparam int unsigned DataW = 32;
   localparam int unsigned WordAddrW = 14;
-  localparam int unsigned IrqW = 3;
   localparam int unsigned DurW = 20;
 
   // Read-only and status word addresses
@@ -49,6 +56,11 @@ module lor_csr
   localparam logic [WordAddrW-1:0] WordPga = 14'h0028;
   localparam logic [WordAddrW-1:0] WordPhase = 14'h0029;
   localparam logic [WordAddrW-1:0] WordGain = 14'h002A;
+  localparam logic [WordAddrW-1:0] WordRestarts = 14'h003A;
+  localparam logic [WordAddrW-1:0] WordSnr = 14'h003C;
+  localparam logic [WordAddrW-1:0] WordDiagTap = 14'h0040;
+  localparam logic [WordAddrW-1:0] WordDiagAmplitude = 14'h0041;
+  localparam logic [WordAddrW-1:0] WordDiagDistance = 14'h0042;
 
   localparam logic [DataW-1:0] IdValue = 32'h4C4F_4543;
 
@@ -60,11 +72,10 @@ module lor_csr
   localparam int unsigned StatusExportReady = 4;
   localparam int unsigned StatusDpReady = 5;
   localparam int unsigned StatusDataMode = 6;
-
-  // Interrupt bits
-  localparam int unsigned IrqExportReady = 0;
-  localparam int unsigned IrqDataMode = 1;
-  localparam int unsigned IrqClip = 2;
+  localparam int unsigned StatusPhaseAcquired = 7;
+  localparam int unsigned StatusDiagBusy = 8;
+  localparam int unsigned StatusMseAlarm = 12;
+  localparam int unsigned DiagCtrlStart = 0;
 
   // Read-write registers
   typedef enum logic [4:0] {
@@ -88,10 +99,20 @@ module lor_csr
     RegImpulse,
     RegMseCtrl,
     RegSkew,
-    RegPairMap
+    RegPairMap,
+    RegTedCtrl,
+    RegTedAcquire,
+    RegMseThreshEcho,
+    RegMseThreshFfe,
+    RegMseThreshNext,
+    RegMseThreshDfe,
+    RegMseThreshData,
+    RegAlarmCtrl,
+    RegAlarmThresh,
+    RegDiagCtrl
   } rw_reg_e;
 
-  localparam int unsigned NumRwRegs = 21;
+  localparam int unsigned NumRwRegs = 31;
 
   typedef logic [NumRwRegs-1:0][DataW-1:0] rw_image_t;
 
@@ -118,6 +139,16 @@ module lor_csr
       RegMseCtrl: return 14'h0016;
       RegSkew: return 14'h0018;
       RegPairMap: return 14'h0019;
+      RegTedCtrl: return 14'h0030;
+      RegTedAcquire: return 14'h0031;
+      RegMseThreshEcho: return 14'h0032;
+      RegMseThreshFfe: return 14'h0033;
+      RegMseThreshNext: return 14'h0034;
+      RegMseThreshDfe: return 14'h0035;
+      RegMseThreshData: return 14'h0036;
+      RegAlarmCtrl: return 14'h0037;
+      RegAlarmThresh: return 14'h0038;
+      RegDiagCtrl: return 14'h0039;
       default: return '1;
     endcase
   endfunction
@@ -126,7 +157,7 @@ module lor_csr
   function automatic logic [DataW-1:0] rw_mask(rw_reg_e reg_index);
     unique case (reg_index)
       RegCtrl: return 32'h0000_0037;
-      RegIrqEnable: return 32'h0000_0007;
+      RegIrqEnable: return 32'h0000_01FF;
       RegDurAgc, RegDurEcho, RegDurFfe, RegDurNext, RegDurDfe, RegDurRefresh: return 32'h000F_FFFF;
       RegGroupEcHead, RegGroupEcTail, RegGroupNext, RegGroupFfe, RegGroupDfe: return 32'h8F1F_1F1F;
       RegLoopStart: return 32'h000F_0F0F;
@@ -137,6 +168,14 @@ module lor_csr
       RegMseCtrl: return 32'h0000_000F;
       RegSkew: return 32'h0000_FFFF;
       RegPairMap: return 32'h0000_0FFF;
+      RegTedCtrl: return 32'h0007_FFFF;
+      RegTedAcquire: return 32'h0000_FFFF;
+      RegMseThreshEcho, RegMseThreshFfe, RegMseThreshNext, RegMseThreshDfe, RegMseThreshData:
+      return 32'hFFFF_FFFF;
+      RegAlarmCtrl: return 32'h800F_FFFF;
+      RegAlarmThresh: return 32'hFFFF_FFFF;
+      // START is not stored and reads 0
+      RegDiagCtrl: return 32'hFFFF_FF30;
       default: return '0;
     endcase
   endfunction
@@ -144,23 +183,24 @@ module lor_csr
   function automatic logic [DataW-1:0] rw_reset(rw_reg_e reg_index);
     unique case (reg_index)
       RegDurAgc: return 32'd8192;
-      RegDurEcho: return 32'd120000;
-      RegDurFfe: return 32'd80000;
+      RegDurEcho: return 32'd60000;
+      RegDurFfe: return 32'd100000;
       RegDurNext: return 32'd60000;
-      RegDurDfe: return 32'd60000;
+      RegDurDfe: return 32'd100000;
       RegDurRefresh: return 32'd256;
-      RegGroupEcHead: return 32'h0200_0D0A;
-      RegGroupEcTail: return 32'h0200_110E;
-      RegGroupNext: return 32'h0400_0F0C;
-      RegGroupFfe: return 32'h0300_0A07;
-      RegGroupDfe: return 32'h0500_0200;
+      RegGroupEcHead: return 32'h0200_0907;
+      RegGroupEcTail: return 32'h0200_0B09;
+      RegGroupNext: return 32'h0400_0B09;
+      RegGroupFfe: return 32'h0300_0C09;
+      RegGroupDfe: return 32'h0300_0100;
       RegLoopStart: return 32'h0003_0303;
-      RegLoopGain: return 32'h0E0C_0610;
+      RegLoopGain: return 32'h0801_060A;
       RegGainInit: return 32'd128;
-      RegAgc: return 32'h0180_0300;
+      RegAgc: return 32'h0100_0200;
       RegImpulse: return 32'h0000_0010;
       RegMseCtrl: return 32'd10;
       RegPairMap: return 32'h0000_00E4;
+      RegTedCtrl: return 32'h0000_0003;
       default: return '0;
     endcase
   endfunction
@@ -221,6 +261,20 @@ module lor_csr
     cfg.start_gain = image[RegLoopStart][3:0];
     cfg.start_blw = image[RegLoopStart][11:8];
     cfg.start_ted = image[RegLoopStart][19:16];
+    cfg.ted_target = image[RegTedCtrl][TedTargetW-1:0];
+    cfg.ted_slew = image[RegTedCtrl][15:8];
+    cfg.ted_deadband = image[RegTedCtrl][18:16];
+    cfg.ted_acquire = image[RegTedAcquire][15:0];
+    for (int t = 0; t < NumThresholds; t++) begin
+      cfg.mse_threshold[t] = image[int'(RegMseThreshEcho)+t];
+    end
+    cfg.alarm_enable = image[RegAlarmCtrl][31];
+    cfg.retrain_state = image[RegAlarmCtrl][19:16];
+    cfg.alarm_holdoff = image[RegAlarmCtrl][15:0];
+    cfg.alarm_threshold = image[RegAlarmThresh];
+    cfg.diag_pair = image[RegDiagCtrl][5:4];
+    cfg.diag_first_tap = image[RegDiagCtrl][15:8];
+    cfg.diag_tap_length = image[RegDiagCtrl][31:16];
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -230,10 +284,11 @@ module lor_csr
   logic setup;
   logic access;
   logic complete;
+  logic window_wait;
 
   assign setup = psel_i & ~penable_i;
   assign access = psel_i & penable_i;
-  assign complete = access & pready_q;
+  assign complete = access & pready_o;
 
   // Address decode and read mux
   logic [WordAddrW-1:0] word_addr;
@@ -273,6 +328,9 @@ module lor_csr
       read_data[StatusExportReady] = dp_csr_status_i.export_ready;
       read_data[StatusDpReady] = dp_csr_ready_i;
       read_data[StatusDataMode] = (dp_csr_status_i.seq_state inside {SeqData, SeqQuiet, SeqRefresh});
+      read_data[StatusPhaseAcquired] = dp_csr_status_i.phase_acquired;
+      read_data[StatusDiagBusy] = dp_csr_status_i.diag_busy;
+      read_data[StatusMseAlarm+:NumPairs] = dp_csr_status_i.mse_alarm;
     end
 
     if (irq_status_hit) begin
@@ -292,6 +350,26 @@ module lor_csr
       read_data[PhaseCodeW-1:0] = dp_csr_status_i.phase_code;
     end
 
+    if (word_addr == WordRestarts) begin
+      mapped = 1'b1;
+      read_data = {dp_csr_status_i.retrain_count, dp_csr_status_i.restart_count};
+    end
+
+    if (word_addr == WordDiagTap) begin
+      mapped = 1'b1;
+      read_data[7:0] = dp_csr_status_i.diag_tap;
+    end
+
+    if (word_addr == WordDiagAmplitude) begin
+      mapped = 1'b1;
+      read_data = DataW'(signed'(dp_csr_status_i.diag_amplitude));
+    end
+
+    if (word_addr == WordDiagDistance) begin
+      mapped = 1'b1;
+      read_data[DiagDistW-1:0] = dp_csr_status_i.diag_distance;
+    end
+
     for (int p = 0; p < NumPairs; p++) begin
       if (word_addr == WordMse + WordAddrW'(p)) begin
         mapped = 1'b1;
@@ -305,16 +383,45 @@ module lor_csr
         mapped = 1'b1;
         read_data[GainW-1:0] = dp_csr_status_i.gain[p];
       end
+      if (word_addr == WordSnr + WordAddrW'(p)) begin
+        mapped = 1'b1;
+        read_data[SnrW-1:0] = dp_csr_status_i.snr[p];
+      end
     end
   end
 
-  // Every coefficient window access is refused
-  assign addr_error = paddr_i[15] | ~mapped;
+  // Coefficient window
+  logic window_hit;
+  logic window_refuse;
+  logic window_fail;
+  logic [DataW-1:0] window_rdata;
+
+  lor_csr_window u_window (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .paddr_i(paddr_i),
+      .pwrite_i(pwrite_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .transfer_start_i(psel_i && !complete),
+      .dp_csr_ready_i(dp_csr_ready_i),
+      .lms_csr_coef_rsp_i(lms_csr_coef_rsp_i),
+      .csr_lms_coef_req_o(csr_lms_coef_req_o),
+      .window_hit_o(window_hit),
+      .window_refuse_o(window_refuse),
+      .window_wait_o(window_wait),
+      .window_fail_o(window_fail),
+      .window_rdata_o(window_rdata)
+  );
+
+  assign addr_error = window_hit ? window_refuse : ~mapped;
 
   // Read data comes straight from the access cycle, so a status read returns
   // the value held in the window in which the transfer completes. The error
   // is captured in the setup cycle and again in every wait cycle, because a
-  // transfer that began during reset had no setup cycle of its own.
+  // transfer that began during reset had no setup cycle of its own. While a
+  // window access waits, the captured error stays 0 until DP_READY falls, and
+  // that cycle completes the transfer.
   logic pslverr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,9 +438,9 @@ module lor_csr
     end
   end
 
-  assign pready_o  = pready_q;
-  assign prdata_o  = (access && !pwrite_i && !addr_error) ? read_data : '0;
-  assign pslverr_o = pslverr_q;
+  assign pready_o  = pready_q & ~window_wait;
+  assign prdata_o  = !(access && !pwrite_i) ? '0 : window_hit ? window_rdata : read_data;
+  assign pslverr_o = pslverr_q | window_fail;
 
   // Register writes
   logic write;
@@ -360,41 +467,52 @@ module lor_csr
   end
 
   // Interrupt events
-  logic export_ready_q;
-  logic [3:0] state_q;
+  irq_events_t irq_events;
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
   logic [IrqW-1:0] irq_enable;
   logic irq_q;
 
-  // Data mode is flagged on the switch from export only, so the return from
-  // refresh after every low-power period raises nothing
   always_comb begin
-    irq_set = '0;
-    irq_set[IrqExportReady] = dp_csr_status_i.export_ready & ~export_ready_q;
-    irq_set[IrqDataMode] = (dp_csr_status_i.seq_state == SeqData) && (state_q == SeqExport);
-    irq_set[IrqClip] = rxf_csr_clip_event_i;
+    irq_events = dp_csr_irq_events_i;
+    irq_events.clip = rxf_csr_clip_event_i;
   end
 
+  assign irq_set = irq_events;
+
   // A set in the same cycle as a clear wins, so no event is lost
-  assign irq_clear  = (write && irq_status_hit) ? (pwdata_i[IrqW-1:0] & byte_mask[IrqW-1:0]) : '0;
+  assign irq_clear = (write && irq_status_hit) ? (pwdata_i[IrqW-1:0] & byte_mask[IrqW-1:0]) : '0;
   assign irq_enable = regs_q[RegIrqEnable][IrqW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      export_ready_q <= 1'b0;
-      state_q <= SeqIdle;
       irq_status_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      export_ready_q <= dp_csr_status_i.export_ready;
-      state_q <= dp_csr_status_i.seq_state;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       irq_q <= |(irq_status_q & irq_enable);
     end
   end
 
   assign irq_o = irq_q;
+
+  // Diagnostics start, held until the next copy
+  logic diag_start_write;
+  logic diag_start_q;
+
+  assign diag_start_write = write && rw_hit[RegDiagCtrl] && pstrb_i[0] && pwdata_i[DiagCtrlStart];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diag_start_q <= 1'b0;
+    end else if (!dp_csr_ready_i) begin
+      diag_start_q <= 1'b0;
+    end else if (diag_start_write) begin
+      diag_start_q <= 1'b1;
+    end else if (tb_i.win_edge) begin
+      diag_start_q <= 1'b0;
+    end
+  end
 
   // Datapath configuration copy. It follows the registers in every cycle
   // while the datapath is in reset, so the first window starts with the
@@ -406,6 +524,7 @@ module lor_csr
       cfg_q <= cfg_fields(reset_image());
     end else if (tb_i.win_edge || !dp_csr_ready_i) begin
       cfg_q <= cfg_fields(regs_q);
+      cfg_q.diag_start <= diag_start_q && dp_csr_ready_i;
     end
   end
 

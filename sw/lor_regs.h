@@ -32,10 +32,26 @@
 #define LOR_PGA_OFFSET                0x00A0u
 #define LOR_PHASE_OFFSET              0x00A4u
 #define LOR_GAIN_OFFSET(p)            (0x00A8u + 4u * (unsigned)(p))
+#define LOR_TED_CTRL_OFFSET           0x00C0u
+#define LOR_TED_ACQUIRE_OFFSET        0x00C4u
+#define LOR_MSE_THRESH_ECHO_OFFSET    0x00C8u
+#define LOR_MSE_THRESH_FFE_OFFSET     0x00CCu
+#define LOR_MSE_THRESH_NEXT_OFFSET    0x00D0u
+#define LOR_MSE_THRESH_DFE_OFFSET     0x00D4u
+#define LOR_MSE_THRESH_DATA_OFFSET    0x00D8u
+#define LOR_ALARM_CTRL_OFFSET         0x00DCu
+#define LOR_ALARM_THRESH_OFFSET       0x00E0u
+#define LOR_DIAG_CTRL_OFFSET          0x00E4u
+#define LOR_RESTARTS_OFFSET           0x00E8u
+#define LOR_SNR_OFFSET(p)             (0x00F0u + 4u * (unsigned)(p))
+#define LOR_DIAG_TAP_OFFSET           0x0100u
+#define LOR_DIAG_AMPLITUDE_OFFSET     0x0104u
+#define LOR_DIAG_DISTANCE_OFFSET      0x0108u
 #define LOR_COEF_WINDOW_OFFSET        0x8000u
 #define LOR_COEF_WINDOW_END           0xFFFCu
 
 #define LOR_NUM_PAIRS                 4u
+#define LOR_NUM_NEXT                  12u
 
 /* Reset values */
 #define LOR_ID_RESET                  0x4C4F4543u
@@ -44,20 +60,20 @@
 #define LOR_IRQ_STATUS_RESET          0x00000000u
 #define LOR_IRQ_ENABLE_RESET          0x00000000u
 #define LOR_DURATION_AGC_RESET        8192u
-#define LOR_DURATION_ECHO_RESET       120000u
-#define LOR_DURATION_FFE_RESET        80000u
+#define LOR_DURATION_ECHO_RESET       60000u
+#define LOR_DURATION_FFE_RESET        100000u
 #define LOR_DURATION_NEXT_RESET       60000u
-#define LOR_DURATION_DFE_RESET        60000u
+#define LOR_DURATION_DFE_RESET        100000u
 #define LOR_DURATION_REFRESH_RESET    256u
-#define LOR_GROUP_EC_HEAD_RESET       0x02000D0Au
-#define LOR_GROUP_EC_TAIL_RESET       0x0200110Eu
-#define LOR_GROUP_NEXT_RESET          0x04000F0Cu
-#define LOR_GROUP_FFE_RESET           0x03000A07u
-#define LOR_GROUP_DFE_RESET           0x05000200u
+#define LOR_GROUP_EC_HEAD_RESET       0x02000907u
+#define LOR_GROUP_EC_TAIL_RESET       0x02000B09u
+#define LOR_GROUP_NEXT_RESET          0x04000B09u
+#define LOR_GROUP_FFE_RESET           0x03000C09u
+#define LOR_GROUP_DFE_RESET           0x03000100u
 #define LOR_LOOP_START_RESET          0x00030303u
-#define LOR_LOOP_GAIN_RESET           0x0E0C0610u
+#define LOR_LOOP_GAIN_RESET           0x0801060Au
 #define LOR_GAIN_INIT_RESET           128u
-#define LOR_AGC_RESET                 0x01800300u
+#define LOR_AGC_RESET                 0x01000200u
 #define LOR_IMPULSE_RESET             0x00000010u
 #define LOR_MSE_CTRL_RESET            10u
 #define LOR_SKEW_RESET                0x00000000u
@@ -67,6 +83,21 @@
 #define LOR_PGA_RESET                 0x20202020u
 #define LOR_PHASE_RESET               0x00000000u
 #define LOR_GAIN_RESET                128u
+#define LOR_TED_CTRL_RESET            0x00000003u
+#define LOR_TED_ACQUIRE_RESET         0x00000000u
+#define LOR_MSE_THRESH_ECHO_RESET     0x00000000u
+#define LOR_MSE_THRESH_FFE_RESET      0x00000000u
+#define LOR_MSE_THRESH_NEXT_RESET     0x00000000u
+#define LOR_MSE_THRESH_DFE_RESET      0x00000000u
+#define LOR_MSE_THRESH_DATA_RESET     0x00000000u
+#define LOR_ALARM_CTRL_RESET          0x00000000u
+#define LOR_ALARM_THRESH_RESET        0x00000000u
+#define LOR_DIAG_CTRL_RESET           0x00000000u
+#define LOR_RESTARTS_RESET            0x00000000u
+#define LOR_SNR_RESET                 0x0000FFFFu
+#define LOR_DIAG_TAP_RESET            0x00000000u
+#define LOR_DIAG_AMPLITUDE_RESET      0x00000000u
+#define LOR_DIAG_DISTANCE_RESET       0x00000000u
 
 /* CTRL */
 #define LOR_CTRL_START_SHIFT          0u
@@ -87,6 +118,12 @@
 #define LOR_STATUS_DP_READY_MASK      0x00000020u
 #define LOR_STATUS_DATA_MODE_SHIFT    6u
 #define LOR_STATUS_DATA_MODE_MASK     0x00000040u
+#define LOR_STATUS_PHASE_ACQUIRED_SHIFT 7u
+#define LOR_STATUS_PHASE_ACQUIRED_MASK 0x00000080u
+#define LOR_STATUS_DIAG_BUSY_SHIFT    8u
+#define LOR_STATUS_DIAG_BUSY_MASK     0x00000100u
+#define LOR_STATUS_MSE_ALARM_SHIFT(p) (12u + (unsigned)(p))
+#define LOR_STATUS_MSE_ALARM_MASK(p)  (0x1u << LOR_STATUS_MSE_ALARM_SHIFT(p))
 
 /* Sequencer states in STATUS.STATE */
 #define LOR_STATE_IDLE                0u
@@ -107,6 +144,18 @@
 #define LOR_IRQ_DATA_MODE_MASK        0x00000002u
 #define LOR_IRQ_CLIP_SHIFT            2u
 #define LOR_IRQ_CLIP_MASK             0x00000004u
+#define LOR_IRQ_STATE_SHIFT           3u
+#define LOR_IRQ_STATE_MASK            0x00000008u
+#define LOR_IRQ_MSE_ALARM_SHIFT       4u
+#define LOR_IRQ_MSE_ALARM_MASK        0x00000010u
+#define LOR_IRQ_RETRAIN_SHIFT         5u
+#define LOR_IRQ_RETRAIN_MASK          0x00000020u
+#define LOR_IRQ_RESTART_SHIFT         6u
+#define LOR_IRQ_RESTART_MASK          0x00000040u
+#define LOR_IRQ_IMPULSE_SHIFT         7u
+#define LOR_IRQ_IMPULSE_MASK          0x00000080u
+#define LOR_IRQ_DIAG_DONE_SHIFT       8u
+#define LOR_IRQ_DIAG_DONE_MASK        0x00000100u
 
 /* DURATION_* */
 #define LOR_DURATION_WINDOWS_SHIFT    0u
@@ -190,5 +239,68 @@
 /* GAIN_p */
 #define LOR_GAIN_VALUE_SHIFT          0u
 #define LOR_GAIN_VALUE_MASK           0x0000FFFFu
+
+/* TED_CTRL */
+#define LOR_TED_CTRL_TARGET_SHIFT     0u
+#define LOR_TED_CTRL_TARGET_MASK      0x000000FFu
+#define LOR_TED_CTRL_SLEW_SHIFT       8u
+#define LOR_TED_CTRL_SLEW_MASK        0x0000FF00u
+#define LOR_TED_CTRL_DEADBAND_SHIFT   16u
+#define LOR_TED_CTRL_DEADBAND_MASK    0x00070000u
+
+/* TED_ACQUIRE */
+#define LOR_TED_ACQUIRE_WINDOWS_SHIFT 0u
+#define LOR_TED_ACQUIRE_WINDOWS_MASK  0x0000FFFFu
+
+/* MSE_THRESH_* and ALARM_THRESH take the whole word */
+#define LOR_THRESH_VALUE_SHIFT        0u
+#define LOR_THRESH_VALUE_MASK         0xFFFFFFFFu
+
+/* ALARM_CTRL */
+#define LOR_ALARM_CTRL_HOLDOFF_SHIFT  0u
+#define LOR_ALARM_CTRL_HOLDOFF_MASK   0x0000FFFFu
+#define LOR_ALARM_CTRL_RETRAIN_STATE_SHIFT 16u
+#define LOR_ALARM_CTRL_RETRAIN_STATE_MASK 0x000F0000u
+#define LOR_ALARM_CTRL_ENABLE_SHIFT   31u
+#define LOR_ALARM_CTRL_ENABLE_MASK    0x80000000u
+
+/* DIAG_CTRL, START reads 0 */
+#define LOR_DIAG_CTRL_START_SHIFT     0u
+#define LOR_DIAG_CTRL_START_MASK      0x00000001u
+#define LOR_DIAG_CTRL_PAIR_SHIFT      4u
+#define LOR_DIAG_CTRL_PAIR_MASK       0x00000030u
+#define LOR_DIAG_CTRL_FIRST_TAP_SHIFT 8u
+#define LOR_DIAG_CTRL_FIRST_TAP_MASK  0x0000FF00u
+#define LOR_DIAG_CTRL_TAP_LENGTH_SHIFT 16u
+#define LOR_DIAG_CTRL_TAP_LENGTH_MASK 0xFFFF0000u
+
+/* RESTARTS, both counts saturate */
+#define LOR_RESTARTS_STARTUP_SHIFT    0u
+#define LOR_RESTARTS_STARTUP_MASK     0x0000FFFFu
+#define LOR_RESTARTS_RETRAIN_SHIFT    16u
+#define LOR_RESTARTS_RETRAIN_MASK     0xFFFF0000u
+
+/* SNR_p */
+#define LOR_SNR_VALUE_SHIFT           0u
+#define LOR_SNR_VALUE_MASK            0x0000FFFFu
+
+/* Diagnostics results. DIAG_AMPLITUDE reads sign-extended to 32 bits. */
+#define LOR_DIAG_TAP_VALUE_SHIFT      0u
+#define LOR_DIAG_TAP_VALUE_MASK       0x000000FFu
+#define LOR_DIAG_AMPLITUDE_VALUE_SHIFT 0u
+#define LOR_DIAG_AMPLITUDE_VALUE_MASK 0x0003FFFFu
+#define LOR_DIAG_DISTANCE_VALUE_SHIFT 0u
+#define LOR_DIAG_DISTANCE_VALUE_MASK  0x00FFFFFFu
+
+/* Coefficient window, full size. Words are sign-extended tap registers. */
+#define LOR_EC_TAPS                   224u
+#define LOR_EC_HEAD_TAPS              32u
+#define LOR_NEXT_TAPS                 48u
+#define LOR_FFE_TAPS                  16u
+#define LOR_DFE_TAPS                  24u
+#define LOR_COEF_ECHO_OFFSET(p, j)    (0x8000u + 0x400u * (unsigned)(p) + 4u * (unsigned)(j))
+#define LOR_COEF_NEXT_OFFSET(c, j)    (0x9000u + 0x100u * (unsigned)(c) + 4u * (unsigned)(j))
+#define LOR_COEF_FFE_OFFSET(p, k)     (0xA000u + 0x40u * (unsigned)(p) + 4u * (unsigned)(k))
+#define LOR_COEF_DFE_OFFSET(i, k)     (0xA100u + 0x80u * (unsigned)(i) + 4u * ((unsigned)(k) - 1u))
 
 #endif /* LOR_REGS_H */

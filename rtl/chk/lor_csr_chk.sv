@@ -14,15 +14,18 @@ module lor_csr_chk
     input logic [3:0] pstrb_i,
     input logic [31:0] prdata_o,
     input logic pready_o,
+    input logic pready_q,
     input logic pslverr_o,
     input logic irq_o,
     input timebase_t tb_i,
     input logic dp_csr_ready_i,
     input csr_cfg_t csr_all_cfg_o,
-    input logic [2:0] irq_status_q,
-    input logic [2:0] irq_set,
-    input logic [2:0] irq_clear,
-    input logic [2:0] irq_enable
+    input coef_req_t csr_lms_coef_req_o,
+    input coef_rsp_t lms_csr_coef_rsp_i,
+    input logic [IrqW-1:0] irq_status_q,
+    input logic [IrqW-1:0] irq_set,
+    input logic [IrqW-1:0] irq_clear,
+    input logic [IrqW-1:0] irq_enable
 );
 
   // Checks start once a reset has been seen, so the unknown contents before
@@ -66,8 +69,10 @@ module lor_csr_chk
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) (!rst_ni && reset_seen_q) |-> !pready_o);
 
-  a_ready_stays_high :
-  assert property (@(posedge clk_i) disable iff (checks_off) pready_o |=> pready_o);
+  // Out of reset only a held window access lowers PREADY
+  a_ready_low_only_for_window :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (pready_q && !pready_o) |-> (access && csr_lms_coef_req_o.req));
 
   a_error_in_last_cycle :
   assert property (@(posedge clk_i) disable iff (checks_off) pslverr_o |-> (access && pready_o));
@@ -76,8 +81,51 @@ module lor_csr_chk
   assert property (@(posedge clk_i) disable iff (checks_off)
       !(access && !pwrite_i) |-> prdata_o == '0);
 
+  // Coefficient window handshake
+  logic req;
+  logic done;
+
+  assign req  = csr_lms_coef_req_o.req;
+  assign done = lms_csr_coef_rsp_i.done;
+
+  a_req_held_until_done :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (req && !done && dp_csr_ready_i) |=> req && $stable(
+      {csr_lms_coef_req_o.write, csr_lms_coef_req_o.index, csr_lms_coef_req_o.wdata}
+  ));
+
+  a_req_gap_after_done :
+  assert property (@(posedge clk_i) disable iff (checks_off) (req && done) |=> !req);
+
+  a_done_needs_req :
+  assert property (@(posedge clk_i) disable iff (checks_off) done |-> req);
+
+  a_req_inside_access :
+  assert property (@(posedge clk_i) disable iff (checks_off) req |-> (access && paddr_i[15]));
+
+  a_req_matches_transfer :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      req |-> (csr_lms_coef_req_o.index == paddr_i[14:2] && csr_lms_coef_req_o.write == pwrite_i &&
+      (!pwrite_i || csr_lms_coef_req_o.wdata == pwdata_i)));
+
+  a_req_waits :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (req && !done && dp_csr_ready_i) |-> !pready_o);
+
+  a_done_completes :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (req && done) |-> (pready_o && pslverr_o == lms_csr_coef_rsp_i.err));
+
+  a_window_write_full_word :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (req && csr_lms_coef_req_o.write) |-> pstrb_i == 4'hF);
+
+  a_req_dropped_in_datapath_reset :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (req && !dp_csr_ready_i) |-> (pready_o && pslverr_o) ##1 !req);
+
   // Interrupt status, set wins over a clear
-  for (genvar b = 0; b < 3; b++) begin : g_irq
+  for (genvar b = 0; b < IrqW; b++) begin : g_irq
     a_set :
     assert property (@(posedge clk_i) disable iff (checks_off) irq_set[b] |=> irq_status_q[b]);
 
