@@ -59,6 +59,14 @@ module lor_top
       .rst_no(dp_rst_n)
   );
 
+  logic dp_csr_ready_q;
+
+  lor_rst_done u_dp_rst_done (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .done_o(dp_csr_ready_q)
+  );
+
   // Interconnect
   timebase_t afe_all_tb;
   csr_cfg_t csr_all_cfg_q;
@@ -86,6 +94,7 @@ module lor_top
   group_ctrl_t [NumGroups-1:0] seq_lms_group_q;
   loop_ctrl_t seq_all_loop_q;
   logic seq_csr_export_ready_q;
+  logic seq_all_restart_q;
 
   logic [PhaseCodeW-1:0] ted_afe_phase_q;
   logic [NumPairs-1:0][PgaW-1:0] rxf_afe_pga_q;
@@ -161,6 +170,7 @@ module lor_top
       .tb_i(afe_all_tb),
       .cfg_i(csr_all_cfg_q),
       .seq_rxf_state_i(seq_all_state_q),
+      .seq_rxf_restart_i(seq_all_restart_q),
       .seq_rxf_loop_i(seq_all_loop_q),
       .afe_rxf_adc_s0_i(afe_rxf_adc_s0),
       .ec_rxf_est_s4_i(ec_rxf_est_s4),
@@ -208,12 +218,17 @@ module lor_top
   );
 
   // Shared LMS engine
+  coef_req_t csr_lms_coef_req;
+  coef_rsp_t lms_csr_coef_rsp;
+
   lor_lms u_lms (
       .clk_i(clk),
       .rst_ni(dp_rst_n),
       .tb_i(afe_all_tb),
       .cfg_i(csr_all_cfg_q),
       .seq_lms_group_i(seq_lms_group_q),
+      .seq_lms_restart_i(seq_all_restart_q),
+      .rxf_lms_gain_i(rxf_csr_gain_q),
       .afe_lms_txline_s0_i(afe_all_txline_s0),
       .ffe_lms_xline_s6_i(ffe_lms_xline_s6),
       .slc_lms_out_s9_i(slc_all_out_s9),
@@ -230,7 +245,9 @@ module lor_top
       .lms_ffe_wen_o(lms_ffe_wen),
       .slc_lms_coef_i(slc_lms_coef),
       .lms_slc_coef_o(lms_slc_coef),
-      .lms_slc_wen_o(lms_slc_wen)
+      .lms_slc_wen_o(lms_slc_wen),
+      .csr_lms_coef_req_i(csr_lms_coef_req),
+      .lms_csr_coef_rsp_o(lms_csr_coef_rsp)
   );
 
   // Timing recovery
@@ -240,13 +257,18 @@ module lor_top
       .tb_i(afe_all_tb),
       .cfg_i(csr_all_cfg_q),
       .seq_ted_loop_i(seq_all_loop_q),
-      .ffe_ted_soft_s8_i(ffe_all_soft_s8),
+      .seq_ted_restart_i(seq_all_restart_q),
       .slc_ted_out_s9_i(slc_all_out_s9),
       .slc_ted_qualify_i(slc_all_qualify),
       .ted_afe_phase_o(ted_afe_phase_q)
   );
 
   // Start-up sequencer
+  logic [NumPairs-1:0] seq_csr_mse_alarm_q;
+  logic [15:0] seq_csr_restart_count_q;
+  logic [15:0] seq_csr_retrain_count_q;
+  irq_events_t seq_csr_irq;
+
   lor_seq u_seq (
       .clk_i(clk),
       .rst_ni(dp_rst_n),
@@ -254,14 +276,27 @@ module lor_top
       .cfg_i(csr_all_cfg_q),
       .afe_seq_lpi_s0_i(afe_seq_lpi_s0),
       .afe_seq_data_start_s0_i(afe_seq_data_start_s0),
+      .mon_seq_mse_i(mon_csr_mse_q),
       .seq_all_state_o(seq_all_state_q),
       .seq_lms_group_o(seq_lms_group_q),
       .seq_all_loop_o(seq_all_loop_q),
+      .seq_all_restart_o(seq_all_restart_q),
       .seq_csr_export_ready_o(seq_csr_export_ready_q),
-      .seq_pcs_tx_mode_o(pcs_tx_mode_o)
+      .seq_pcs_tx_mode_o(pcs_tx_mode_o),
+      .seq_csr_mse_alarm_o(seq_csr_mse_alarm_q),
+      .seq_csr_restart_count_o(seq_csr_restart_count_q),
+      .seq_csr_retrain_count_o(seq_csr_retrain_count_q),
+      .seq_csr_irq_o(seq_csr_irq)
   );
 
-  // Monitor
+  // Monitor and cable diagnostics
+  logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_q;
+  logic mon_csr_diag_busy_q;
+  logic [7:0] mon_csr_diag_tap_q;
+  logic [DiagAmpW-1:0] mon_csr_diag_amplitude_q;
+  logic [DiagDistW-1:0] mon_csr_diag_distance_q;
+  irq_events_t mon_csr_irq;
+
   lor_mon u_mon (
       .clk_i(clk),
       .rst_ni(dp_rst_n),
@@ -269,9 +304,21 @@ module lor_top
       .cfg_i(csr_all_cfg_q),
       .seq_mon_loop_i(seq_all_loop_q),
       .slc_mon_out_s9_i(slc_all_out_s9),
+      .ec_mon_coef_i(ec_lms_coef),
       .mon_csr_mse_o(mon_csr_mse_q),
-      .mon_csr_impulse_count_o(mon_csr_impulse_count_q)
+      .mon_csr_impulse_count_o(mon_csr_impulse_count_q),
+      .mon_csr_snr_o(mon_csr_snr_q),
+      .mon_csr_diag_busy_o(mon_csr_diag_busy_q),
+      .mon_csr_diag_tap_o(mon_csr_diag_tap_q),
+      .mon_csr_diag_amplitude_o(mon_csr_diag_amplitude_q),
+      .mon_csr_diag_distance_o(mon_csr_diag_distance_q),
+      .mon_csr_irq_o(mon_csr_irq)
   );
+
+  // Interrupt events, the clip event goes to lor_csr on its own
+  irq_events_t dp_csr_irq_events;
+
+  assign dp_csr_irq_events = seq_csr_irq | mon_csr_irq;
 
   // Status to the registers
   always_comb begin
@@ -284,6 +331,14 @@ module lor_top
     dp_csr_status.clip_count = rxf_csr_clip_count_q;
     dp_csr_status.impulse_count = mon_csr_impulse_count_q;
     dp_csr_status.gain = rxf_csr_gain_q;
+    dp_csr_status.mse_alarm = seq_csr_mse_alarm_q;
+    dp_csr_status.restart_count = seq_csr_restart_count_q;
+    dp_csr_status.retrain_count = seq_csr_retrain_count_q;
+    dp_csr_status.snr = mon_csr_snr_q;
+    dp_csr_status.diag_busy = mon_csr_diag_busy_q;
+    dp_csr_status.diag_tap = mon_csr_diag_tap_q;
+    dp_csr_status.diag_amplitude = mon_csr_diag_amplitude_q;
+    dp_csr_status.diag_distance = mon_csr_diag_distance_q;
   end
 
   // APB4 registers
@@ -302,9 +357,12 @@ module lor_top
       .pslverr_o(pslverr_o),
       .irq_o(irq_o),
       .tb_i(afe_all_tb),
-      .dp_csr_ready_i(dp_rst_n),
+      .dp_csr_ready_i(dp_csr_ready_q),
       .dp_csr_status_i(dp_csr_status),
       .rxf_csr_clip_event_i(rxf_csr_clip_event),
+      .dp_csr_irq_events_i(dp_csr_irq_events),
+      .lms_csr_coef_rsp_i(lms_csr_coef_rsp),
+      .csr_lms_coef_req_o(csr_lms_coef_req),
       .csr_rst_soft_reset_o(csr_rst_soft_reset),
       .csr_all_cfg_o(csr_all_cfg_q)
   );
