@@ -7,15 +7,17 @@ import numpy as np
 PAIRS = 4
 FFE_TAPS = 16
 DFE_TAPS = 24
-FFE_MAIN = 2
-FFE_PRECURSOR = 1
+FFE_MAIN = 4
+FFE_PRECURSOR = 3
 
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA = range(8)
 RESIDUAL, TRAINING, DATAMODE = range(3)
 G_EC_HEAD, G_EC_TAIL, G_NEXT, G_FFE, G_DFE = range(5)
 
 LAT_ERR = 9
-TX_AGE = 11
+TX_AGE = LAT_ERR + FFE_MAIN
+TED_TARGET_SCALE = 2.0 ** 7
+TED_ERROR_SCALE = 2.0 ** 9
 ANNOUNCE_LEAD = 32
 LAT_OUT = 11
 SWITCH_WINDOW = 24
@@ -28,9 +30,11 @@ RING = 1024
 # Register LSBs of the fixed-point design, in the units used here: ADC LSB
 # per TX LSB for the cancellers, real gain for the FFE, soft units for the DFE
 EC_HEAD_LSB = 2.0 ** -23
-EC_TAIL_LSB = 2.0 ** -19
+EC_TAIL_LSB = 2.0 ** -21
 NEXT_LSB = 2.0 ** -21
 FFE_LSB = 2.0 ** -20
+# The fixed-point FFE regressor carries three fraction bits of the ADC LSB
+FFE_INPUT_SCALE = 8.0
 DFE_LSB = 2.0 ** -8
 
 # FFE output in soft units per FFE input LSB at a real tap weight of 1
@@ -277,6 +281,17 @@ class FloatModel:
         if not q.any():
             return
         weight = np.where(q, self.e[T - LAT_ERR], 0.0)
+        # Canceller steps scale by 2^-(msb(g) - 8), as the fixed-point engine does
+        codes = np.floor(self.gain * 256.0).astype(np.int64)
+        exponent = np.array([int(g).bit_length() - 9 if g > 0 else -8 for g in codes])
+
+        def normal(mu):
+            """Per-pair factor on a group step, with the shift clamped to [0, 31]."""
+            if not mu:
+                return np.zeros(PAIRS)
+            shift = -np.log2(mu)
+            return 2.0 ** (shift - np.clip(shift + exponent, 0, 31))
+
         land = T + 2
         ages = self._tx_ages(self.depth)
 
@@ -288,18 +303,19 @@ class FloatModel:
         step = np.where(is_head, head_mu, tail_mu) * self.echo_lsb[taps]
         if step.any():
             leak = np.where(is_head, head_leak, tail_leak)
-            self._queue(land, "echo", taps, weight, ages[:, taps + TX_AGE], step, leak)
+            factor = np.where(is_head[None, :], normal(head_mu)[:, None], normal(tail_mu)[:, None])
+            self._queue(land, "echo", taps, weight, ages[:, taps + TX_AGE] * factor, step, leak)
 
         mu, leak = self._group(cfg, G_NEXT)
         if mu:
             taps = self.next_phase[phase]
             regressor = ages[AGGRESSOR][:, taps + TX_AGE]
-            self._queue(land, "next", taps, weight[VICTIM], regressor, mu * NEXT_LSB, leak)
+            self._queue(land, "next", taps, (weight * normal(mu))[VICTIM], regressor, mu * NEXT_LSB, leak)
 
         mu, leak = self._group(cfg, G_FFE)
         if mu:
             taps = self.ffe_phase[phase]
-            step = np.full((PAIRS, taps.size), -mu * FFE_LSB)
+            step = np.full((PAIRS, taps.size), -mu * FFE_LSB * FFE_INPUT_SCALE)
             step[cfg.ref_pair, taps == FFE_PRECURSOR] = 0.0
             self._queue(land, "ffe", taps, weight, self.xf_line[:, taps + 4], step, leak)
 
@@ -332,7 +348,8 @@ class FloatModel:
             self.blw = np.where(q, self.blw + e * 2.0 ** (cfg.blw_shift - 19), self.blw)
 
         r = cfg.ref_pair
-        ted = self.s[n][r] * self.x[n - 1][r] - self.s[n - 1][r] * self.x[n][r]
+        sign = 1.0 if self.x[n][r] >= 0 else -1.0
+        ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
         if self._loop_on(cfg.start_ted) and q[r]:
             integ = self.integ
             self.integ = integ + ted * 2.0 ** -cfg.ted_ki

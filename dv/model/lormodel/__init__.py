@@ -28,8 +28,9 @@ indices: ec, nx and est (ec plus the three NEXT estimates) to T-4, xf to T-6,
 s to T-8, and the slicer results e, v, x, a, soft, dec, mode, qualify (the
 slicer's own bit) and impulse to T-9. Loop values are those held in window T:
 q (effective qualify Q[T]), gain, gain_acc, w, blw_acc, phi, integ, ted
-(the detector output of window T), clip_block, mse_acc and state. Streams are looked up when first read, so read
-them within a few hundred windows.
+(the detector output of window T), clip_block, mse_acc, state and restart
+(seq_all_restart_q). Streams are looked up when first read, so read them
+within a few hundred windows.
 
 Other calls:
 
@@ -40,6 +41,15 @@ Other calls:
     m.set_coefficients(ffe=array, ...)   preload whole registers
     m.reset()               datapath soft reset, registers kept
     m.next_status()         status registers as held in the next window
+    m.coef_request(addr, write, wdata, window, slot)
+                            one coefficient window access taken in that cycle,
+                            returns a CoefAccess (done cycle, err, rdata)
+
+Events of irq_events_t are raised into cfg.irq_status at the start of the
+step of the window whose slot-0 cycle carries the pulse. A W1C write of
+IRQ_STATUS in that same cycle must be applied before the step, so the bit
+stays set. A DIAG_CTRL.START write is taken by the step of the window in
+which the write takes effect.
 """
 
 from .config import Config, Settings

@@ -34,31 +34,53 @@ COUNT_BASE = 0x0090
 PGA = 0x00A0
 PHASE = 0x00A4
 GAIN_BASE = 0x00A8
+TED_CTRL = 0x00C0
+TED_ACQUIRE = 0x00C4
+MSE_THRESH_BASE = 0x00C8
+ALARM_CTRL = 0x00DC
+ALARM_THRESH = 0x00E0
+DIAG_CTRL = 0x00E4
+RESTARTS = 0x00E8
+SNR_BASE = 0x00F0
+DIAG_TAP = 0x0100
+DIAG_AMPLITUDE = 0x0104
+DIAG_DISTANCE = 0x0108
 COEF_WINDOW = 0x8000
 
 # Writable registers: reset value and implemented bits
 RW_REGS = {
     CTRL: (0, 0x0000_0037),
-    IRQ_ENABLE: (0, 0x0000_0007),
+    IRQ_ENABLE: (0, 0x0000_01FF),
     DURATION_AGC: (8192, 0x000F_FFFF),
-    DURATION_ECHO: (120000, 0x000F_FFFF),
-    DURATION_FFE: (80000, 0x000F_FFFF),
+    DURATION_ECHO: (60000, 0x000F_FFFF),
+    DURATION_FFE: (100000, 0x000F_FFFF),
     DURATION_NEXT: (60000, 0x000F_FFFF),
-    DURATION_DFE: (60000, 0x000F_FFFF),
+    DURATION_DFE: (100000, 0x000F_FFFF),
     DURATION_REFRESH: (256, 0x000F_FFFF),
-    GROUP_EC_HEAD: (0x0200_0D0A, 0x8F1F_1F1F),
-    GROUP_EC_TAIL: (0x0200_110E, 0x8F1F_1F1F),
-    GROUP_NEXT: (0x0400_0F0C, 0x8F1F_1F1F),
-    GROUP_FFE: (0x0300_0A07, 0x8F1F_1F1F),
-    GROUP_DFE: (0x0500_0200, 0x8F1F_1F1F),
+    GROUP_EC_HEAD: (0x0200_0907, 0x8F1F_1F1F),
+    GROUP_EC_TAIL: (0x0200_0B09, 0x8F1F_1F1F),
+    GROUP_NEXT: (0x0400_0B09, 0x8F1F_1F1F),
+    GROUP_FFE: (0x0300_0C09, 0x8F1F_1F1F),
+    GROUP_DFE: (0x0300_0100, 0x8F1F_1F1F),
     LOOP_START: (0x0003_0303, 0x000F_0F0F),
-    LOOP_GAIN: (0x0E0C_0610, 0x1F1F_1F1F),
+    LOOP_GAIN: (0x0801_060A, 0x1F1F_1F1F),
     GAIN_INIT: (128, 0x0000_FFFF),
-    AGC: (0x0180_0300, 0x07FF_07FF),
+    AGC: (0x0100_0200, 0x07FF_07FF),
     IMPULSE: (0x0000_0010, 0x3FFF_00FF),
     MSE_CTRL: (10, 0x0000_000F),
     SKEW: (0, 0x0000_FFFF),
     PAIR_MAP: (0x0000_00E4, 0x0000_0FFF),
+    TED_CTRL: (3, 0x0007_FFFF),
+    TED_ACQUIRE: (0, 0x0000_FFFF),
+    MSE_THRESH_BASE: (0, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 4: (0, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 8: (0, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 12: (0, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 16: (0, 0xFFFF_FFFF),
+    ALARM_CTRL: (0, 0x800F_FFFF),
+    ALARM_THRESH: (0, 0xFFFF_FFFF),
+    # START is a pulse and reads 0
+    DIAG_CTRL: (0, 0xFFFF_FF30),
 }
 
 STATUS_REGS = (
@@ -66,6 +88,8 @@ STATUS_REGS = (
     | {MSE_BASE + 4 * p for p in range(4)}
     | {COUNT_BASE + 4 * p for p in range(4)}
     | {GAIN_BASE + 4 * p for p in range(4)}
+    | {SNR_BASE + 4 * p for p in range(4)}
+    | {RESTARTS, DIAG_TAP, DIAG_AMPLITUDE, DIAG_DISTANCE}
 )
 
 GROUP_ADDRS = (GROUP_EC_HEAD, GROUP_EC_TAIL, GROUP_NEXT, GROUP_FFE, GROUP_DFE)
@@ -73,6 +97,13 @@ GROUP_ADDRS = (GROUP_EC_HEAD, GROUP_EC_TAIL, GROUP_NEXT, GROUP_FFE, GROUP_DFE)
 IRQ_EXPORT_READY = 1
 IRQ_DATA_MODE = 2
 IRQ_CLIP = 4
+IRQ_STATE = 8
+IRQ_MSE_ALARM = 16
+IRQ_RETRAIN = 32
+IRQ_RESTART = 64
+IRQ_IMPULSE = 128
+IRQ_DIAG_DONE = 256
+IRQ_MASK = 0x1FF
 
 SKEW_MAX = 12
 
@@ -116,6 +147,18 @@ class Settings:
     skew: tuple
     pair_map: tuple
     polarity: tuple
+    ted_target: int
+    ted_slew: int
+    ted_deadband: int
+    ted_acquire: int
+    mse_threshold: tuple
+    alarm_holdoff: int
+    retrain_state: int
+    alarm_enable: bool
+    alarm_threshold: int
+    diag_pair: int
+    diag_first_tap: int
+    diag_tap_length: int
 
 
 def _field(value, low, width):
@@ -127,12 +170,17 @@ class Config:
 
     write() and read() decode exactly as lor_csr does. Status registers are
     read from the RefModel attached to this copy, as held in the window that
-    the model stepped last.
+    the model stepped last. Coefficient window addresses take several cycles
+    and go through RefModel.coef_request() instead.
+
+    A write of DIAG_CTRL.START leaves diag_start set until the model takes
+    it, in the window the write takes effect in.
     """
 
     def __init__(self):
         self.regs = {addr: reset for addr, (reset, _) in RW_REGS.items()}
         self.irq_status = 0
+        self.diag_start = False
         self.model = None
         self._settings = None
 
@@ -147,8 +195,14 @@ class Config:
     def slverr(self, addr):
         return not self.is_mapped(addr)
 
+    @staticmethod
+    def _plain(addr):
+        if addr & 0xFFFC >= COEF_WINDOW:
+            raise ValueError(f"0x{addr:04X} is in the coefficient window, see RefModel.coef_request")
+
     def write(self, addr, value, strobe=0xF):
         """Applies an APB write. Returns False when lor_csr answers PSLVERR."""
+        self._plain(addr)
         addr &= 0xFFFC
         if not self.is_mapped(addr):
             return False
@@ -158,14 +212,17 @@ class Config:
                 byte_mask |= 0xFF << (8 * byte)
         value &= 0xFFFF_FFFF
         if addr == IRQ_STATUS:
-            self.irq_status &= ~(value & byte_mask) & 0x7
+            self.irq_status &= ~(value & byte_mask) & IRQ_MASK
         elif addr in RW_REGS:
             mask = RW_REGS[addr][1] & byte_mask
             self.regs[addr] = (self.regs[addr] & ~mask) | (value & mask)
             self._settings = None
+            if addr == DIAG_CTRL and value & byte_mask & 1:
+                self.diag_start = True
         return True
 
     def read(self, addr):
+        self._plain(addr)
         addr &= 0xFFFC
         if not self.is_mapped(addr):
             return 0
@@ -182,7 +239,12 @@ class Config:
         return int(self.irq_status & self.regs[IRQ_ENABLE] != 0)
 
     def raise_irq(self, bits):
-        self.irq_status |= bits & 0x7
+        self.irq_status |= bits & IRQ_MASK
+
+    def take_diag_start(self):
+        start = self.diag_start
+        self.diag_start = False
+        return start
 
     def _read_status(self, addr):
         if self.model is None:
@@ -190,8 +252,20 @@ class Config:
         else:
             status = self.model.status
         if addr == STATUS:
+            alarms = sum(bit << p for p, bit in enumerate(status["mse_alarm"]))
             return (status["state"] | status["export_ready"] << 4
-                    | status["dp_ready"] << 5 | status["data_mode"] << 6)
+                    | status["dp_ready"] << 5 | status["data_mode"] << 6
+                    | status["phase_acquired"] << 7 | status["diag_busy"] << 8 | alarms << 12)
+        if addr == RESTARTS:
+            return status["restart_count"] | status["retrain_count"] << 16
+        if SNR_BASE <= addr < DIAG_TAP:
+            return status["snr"][(addr - SNR_BASE) >> 2]
+        if addr == DIAG_TAP:
+            return status["diag_tap"]
+        if addr == DIAG_AMPLITUDE:
+            return status["diag_amplitude"] & 0xFFFF_FFFF
+        if addr == DIAG_DISTANCE:
+            return status["diag_distance"]
         if addr == PGA:
             return sum(code << (8 * p) for p, code in enumerate(status["pga"]))
         if addr == PHASE:
@@ -249,6 +323,18 @@ class Config:
             skew=tuple(min(_field(r[SKEW], 4 * p, 4), SKEW_MAX) for p in range(4)),
             pair_map=tuple(_field(pair_map, 2 * i, 2) for i in range(4)),
             polarity=tuple(_field(pair_map, 8 + i, 1) for i in range(4)),
+            ted_target=_field(r[TED_CTRL], 0, 8),
+            ted_slew=_field(r[TED_CTRL], 8, 8),
+            ted_deadband=_field(r[TED_CTRL], 16, 3),
+            ted_acquire=r[TED_ACQUIRE],
+            mse_threshold=tuple(r[MSE_THRESH_BASE + 4 * number] for number in range(5)),
+            alarm_holdoff=_field(r[ALARM_CTRL], 0, 16),
+            retrain_state=_field(r[ALARM_CTRL], 16, 4),
+            alarm_enable=bool(r[ALARM_CTRL] >> 31 & 1),
+            alarm_threshold=r[ALARM_THRESH],
+            diag_pair=_field(r[DIAG_CTRL], 4, 2),
+            diag_first_tap=_field(r[DIAG_CTRL], 8, 8),
+            diag_tap_length=_field(r[DIAG_CTRL], 16, 16),
         )
 
 
@@ -257,4 +343,7 @@ def _reset_status():
         "state": 0, "export_ready": 0, "dp_ready": 1, "data_mode": 0,
         "pga": (32,) * 4, "phase_code": 0, "mse": (0,) * 4,
         "clip_count": (0,) * 4, "impulse_count": (0,) * 4, "gain": (128,) * 4,
+        "phase_acquired": 0, "diag_busy": 0, "mse_alarm": (0,) * 4,
+        "restart_count": 0, "retrain_count": 0, "snr": (0xFFFF,) * 4,
+        "diag_tap": 0, "diag_amplitude": 0, "diag_distance": 0,
     }

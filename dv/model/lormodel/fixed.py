@@ -9,6 +9,13 @@ def rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
+def rs(value, shift):
+    """Rounds half away from zero, so a stream of steps carries no bias."""
+    if shift <= 0:
+        return value
+    return (value + (1 << (shift - 1)) - (value < 0)) >> shift
+
+
 def sat(value, width):
     high = (1 << (width - 1)) - 1
     low = -(1 << (width - 1))

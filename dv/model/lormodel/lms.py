@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from .slots import DFE_TAPS, FFE_MAIN, FFE_PRECURSOR, FFE_TAPS, PAIRS, PHASES, PhaseTaps
+from .slots import DFE_TAPS, FFE_MAIN, FFE_PRECURSOR, FFE_TAPS, PAIRS, PHASES, TX_AGE, PhaseTaps
 
 GUARD = 8
 GROUPS = ("ec_head", "ec_tail", "next", "ffe", "dfe")
@@ -10,7 +10,6 @@ WIDTHS = (18 + GUARD, 12 + GUARD, 14 + GUARD, 14 + GUARD, 12 + GUARD)
 # Regressor ages in window T. The model's FFE line has already taken xf(T-5)
 # when the engine reads it, so xf(T-9-k) sits at age 4+k there, one more than
 # the RTL line.
-TX_AGE = 11
 FFE_AGE = 4
 
 
@@ -49,7 +48,7 @@ class PhasePlan:
     def __init__(self, bank, sizes, phase, tx_cols, xf_cols, ring_size, aggressor):
         taps = PhaseTaps(sizes)
         index, pair, group, sign, precursor = [], [], [], [], []
-        tx_offset, xf_offset, dfe_rows, dfe_ages = [], [], [], []
+        tx_offset, xf_offset, dfe_rows, dfe_columns = [], [], [], []
 
         def add(group_name, row, col, error_pair, negate=False, is_precursor=False):
             index.append(bank.index(group_name, row, col))
@@ -79,19 +78,21 @@ class PhasePlan:
             for p in range(PAIRS):
                 add("dfe", p, k - 1, p)
                 dfe_rows.append(p * ring_size)
-                dfe_ages.append(k)
+                dfe_columns.append(k - 1)
 
         self.index = np.array(index, dtype=np.int64)
         self.pair = np.array(pair, dtype=np.int64)
         self.group = np.array(group, dtype=np.int64)
         self.sign = np.array(sign, dtype=np.int64)
+        self.precursor = np.array(precursor, dtype=bool)
+        self.position = {flat: number for number, flat in enumerate(index)}
         # Lookup key of the per-window enable table: group and pair, with the
         # FFE precursor as a sixth group so that the reference pair can skip it
         self.key = np.where(precursor, len(GROUPS), self.group) * PAIRS + self.pair
         self.tx_offset = np.array(tx_offset, dtype=np.int64)
         self.xf_offset = np.array(xf_offset, dtype=np.int64)
         self.dfe_rows = np.array(dfe_rows, dtype=np.int64)
-        self.dfe_ages = np.array(dfe_ages, dtype=np.int64)
+        self.dfe_columns = np.array(dfe_columns, dtype=np.int64)
         width = np.array(WIDTHS, dtype=np.int64)[self.group]
         self.high = (1 << (width - 1)) - 1
         self.low = -(1 << (width - 1))
@@ -113,13 +114,25 @@ def enable_table(enabled, qualify, ref_pair):
     return table.ravel()
 
 
-def update(plan, flat, error, table, shift, leak, regressor):
-    """New values of the plan's taps: the full register, or the old one where skipped."""
+def gain_exponents(gains):
+    """Canceller step offset per pair, msb(g) - 8, and -8 for a zero gain."""
+    return np.array([int(g).bit_length() - 1 - 8 if g > 0 else -8 for g in gains], dtype=np.int64)
+
+
+def update(plan, flat, error, table, shift, leak, regressor, exponent=None):
+    """New values of the plan's taps: the full register, or the old one where skipped.
+
+    With `exponent` the echo and NEXT shifts of each pair are offset by its
+    gain exponent, clamped to [0, 31].
+    """
     on = table[plan.key]
     if not on.any():
         return None
     old = flat[plan.index]
     mu = shift[plan.group]
+    if exponent is not None:
+        canceller = plan.group < GROUPS.index("ffe")
+        mu = np.clip(mu + np.where(canceller, exponent[plan.pair], 0), 0, 31)
     step = (error[plan.pair] * regressor + ((1 << mu) >> 1)) >> mu
     new = old + plan.sign * step
     if leak.any():

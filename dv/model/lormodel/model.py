@@ -5,12 +5,15 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .config import IRQ_CLIP, IRQ_DATA_MODE, IRQ_EXPORT_READY
-from .fixed import rnd_array, sat, sat_array, wrap
+from .config import (IRQ_CLIP, IRQ_DATA_MODE, IRQ_DIAG_DONE, IRQ_EXPORT_READY, IRQ_IMPULSE,
+                     IRQ_MSE_ALARM, IRQ_RESTART, IRQ_RETRAIN, IRQ_STATE)
+from .fixed import rnd_array, rs, sat, sat_array, wrap
 from .history import Line, Ring
-from .lms import GROUPS, Bank, build_plans, enable_table, update
+from .lms import GROUPS, Bank, build_plans, enable_table, gain_exponents, update
+from .monitor import SNR_RESET, Search, snr
 from .slicer import slice_data, slice_residual, slice_training
 from .slots import DFE_TAPS, FFE_MAIN, FFE_TAPS, PAIRS, Sizes
+from .window import plan_access, register_word
 
 # Sequencer states
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA, QUIET, REFRESH = range(10)
@@ -24,7 +27,7 @@ G_DFE = 4
 
 GUARD = 8
 EST_W = 27
-TAIL_SHIFT = 4
+TAIL_SHIFT = 2
 NEXT_SHIFT = 2
 FFE_MAIN_VALUE = 4096
 
@@ -41,7 +44,17 @@ GAIN_RESET = 128 << 8
 GAIN_ACC_MAX = (1 << 24) - 1
 MSE_ACC_MAX = (1 << 40) - 1
 COUNT_MAX = 0xFFFF
+STATE_COUNT_MAX = (1 << 20) - 1
+TIMER_MAX = 0xFFFF
 PHI_MASK = (1 << 28) - 1
+
+# FFE input with three fraction bits and a gain of 20 bits (12 fraction bits)
+INPUT_W = 13
+GAIN_DROP = 4
+INPUT_SHIFT = 13
+SOFT_SHIFT = 12
+TED_TARGET_SHIFT = 7
+TED_ERROR_SHIFT = 9
 
 RING = 512
 SLICER_STREAMS = ("e", "v", "x", "a", "soft", "dec", "qualify", "impulse", "mode")
@@ -70,6 +83,11 @@ class StepOut:
         return getattr(self, name)
 
 
+def _below(mse, threshold):
+    """Every pair below the threshold, where a threshold of 0 always passes."""
+    return threshold == 0 or all(m < threshold for m in mse)
+
+
 def _tx_mode(state):
     if state == IDLE:
         return 0
@@ -96,6 +114,9 @@ class RefModel:
         self.dfe = self.bank.view("dfe")
         self.ffe[:, FFE_MAIN] = FFE_MAIN_VALUE << GUARD
         self.pending = deque()
+        self.clear_round = None
+        self.window_writes = {}
+        self.window_reads = {}
 
         self.tx_line = Line(PAIRS, size.tx_depth)
         self.xf_line = Line(PAIRS, FFE_TAPS + 8)
@@ -107,6 +128,9 @@ class RefModel:
         # Slicer results share one array so that a window's results are stored at once
         self.slicer = np.zeros((len(SLICER_STREAMS), PAIRS, RING), dtype=np.int64)
         self.slicer[SLICER_STREAMS.index("a")] = 1
+        # Decision history register a(n-1) .. a(n-24), and its value as read for each index
+        self.history = np.ones((PAIRS, DFE_TAPS), dtype=np.int64)
+        self.history_read = np.ones((PAIRS, RING, DFE_TAPS), dtype=np.int64)
         for number, name in enumerate(SLICER_STREAMS):
             setattr(self, name, Ring(PAIRS, RING, data=self.slicer[number]))
         self.erasure = Ring(PAIRS, RING)
@@ -129,12 +153,23 @@ class RefModel:
         self.q_list = [False] * PAIRS
         self.q_eff = np.zeros(PAIRS, dtype=bool)
 
+        self.agc_count = 0
+
         self.state = IDLE
         self.count = 0
         self.state_last = IDLE
         self.announce = None
         self.switch_index = [None] * PAIRS
         self.clip_event = False
+        self.events = 0
+        self.restart_window = None
+        self.alarm_timer = [0] * PAIRS
+        self.mse_alarm = (0,) * PAIRS
+        self.restart_count = 0
+        self.retrain_count = 0
+        self.snr = (SNR_RESET,) * PAIRS
+        self.search = None
+        self.diag = (0, 0, 0)
 
         self.out_valid = False
         self.out_soft = [0] * PAIRS
@@ -154,6 +189,70 @@ class RefModel:
                 flat[index] = values
         return {group: self.bank.view(group, flat) for group in GROUPS}
 
+    def coef_request(self, addr, write, wdata=0, window=None, slot=0, strobe=0xF,
+                     pair_map=None, ref_pair=None):
+        """Serves one coefficient window access as lor_csr and lor_lms do.
+
+        Cycle A is the first access cycle of the APB transfer, slot `slot` of
+        window `window` (the window to be stepped next when omitted). pair_map
+        and ref_pair are the register values in cycle A and default to the
+        model's register copy. Returns a CoefAccess: done_window and done_slot
+        give the cycle in which PREADY completes the transfer, err the PSLVERR
+        answer. An unmapped address or a partial-strobe write completes in A,
+        a write to a fixed or pinned FFE tap in A + 2.
+
+        The tap is served in cycle M, the first cycle from A + 3 on whose round
+        cycle is the tap's, and a read completes in M + 2, a write in M + 3.
+        A read returns the register held in the window of
+        M, which is in access.rdata once the model has stepped that window.
+        A write replaces the tap's write-back of that slot whatever the group
+        enable, freeze, qualify or restart clear, so the value is visible to
+        the datapath two windows after the window of M and the tap's next
+        update starts from it. The request may be made up to the step of the
+        window of M, or right after it. reset() drops every access still
+        waiting, which lor_csr answers with PSLVERR.
+        """
+        settings = self.cfg.settings()
+        window = self.window if window is None else window
+        access = plan_access(addr, write, wdata, window, slot, self.size,
+                             settings.pair_map if pair_map is None else pair_map,
+                             settings.ref_pair if ref_pair is None else ref_pair, strobe)
+        if access.err:
+            return access
+        target_window = access.slot_window
+        if target_window < self.window - 1:
+            raise ValueError(f"window {target_window} of the access has already passed")
+        if target_window == self.window - 1:
+            self._serve_late(access)
+        elif write:
+            self.window_writes.setdefault(target_window, []).append(access)
+        else:
+            self.window_reads.setdefault(target_window, []).append(access)
+        return access
+
+    def _flat_index(self, target):
+        return self.bank.index(target.group, target.row, target.column)
+
+    def _read_word(self, target):
+        if target.pinned and target.column != FFE_MAIN:
+            return 0
+        return register_word(self.bank.flat[self._flat_index(target)])
+
+    # An access whose window was stepped already: the bank still holds that
+    # window's registers and its write-back is still pending
+    def _serve_late(self, access):
+        if not access.write:
+            access.rdata = self._read_word(access.target)
+            return
+        index = self._flat_index(access.target)
+        plan = self.plans[access.slot_window & 3]
+        land = access.slot_window + 2
+        for entry_land, entry_index, values in self.pending:
+            if entry_land == land and entry_index is plan.index:
+                values[plan.position[index]] = access.value
+                return
+        self.pending.append((land, np.array([index]), np.array([access.value])))
+
     def export_dfe(self):
         return self.coefficients(landed=True)["dfe"] >> GUARD
 
@@ -166,8 +265,21 @@ class RefModel:
     # Status registers
     def _snapshot(self, cfg):
         """Loop state arrays are replaced, never written in place, so references suffice."""
-        return _Status(self.state, tuple(self.pga), self.phi, self.mse_acc, cfg.mse_shift,
-                       self.clip_count, self.impulse_count, self.gain_acc)
+        status = _Status(self.state, tuple(self.pga), self.phi, self.mse_acc, cfg.mse_shift,
+                         self.clip_count, self.impulse_count, self.gain_acc)
+        search = self.search
+        status.update(
+            phase_acquired=0,
+            diag_busy=int(bool(search and search.busy(self.window))),
+            mse_alarm=self.mse_alarm,
+            restart_count=self.restart_count,
+            retrain_count=self.retrain_count,
+            snr=self.snr,
+            diag_tap=self.diag[0],
+            diag_amplitude=self.diag[1],
+            diag_distance=self.diag[2],
+        )
+        return status
 
     def next_status(self):
         """Status as it will be held in the window after the last one stepped."""
@@ -198,13 +310,25 @@ class RefModel:
 
         # Ports held in window T
         self.status = self._snapshot(cfg)
-        irq_bits = IRQ_CLIP if self.clip_event else 0
+        irq_bits = self.events | (IRQ_CLIP if self.clip_event else 0)
+        self.events = 0
         if state == EXPORT and self.state_last != EXPORT:
             irq_bits |= IRQ_EXPORT_READY
         if state == DATA and self.state_last == EXPORT:
             irq_bits |= IRQ_DATA_MODE
+        if state != self.state_last:
+            irq_bits |= IRQ_STATE
+        if T == self.restart_window:
+            irq_bits |= IRQ_RESTART
+        if self.search and T == self.search.last_window + 1:
+            irq_bits |= IRQ_DIAG_DONE
         if irq_bits:
             self.cfg.raise_irq(irq_bits)
+
+        # Diagnostics start, ignored while a search is busy
+        if self.cfg.take_diag_start() and not (self.search and self.search.busy(T)):
+            self.search = Search(self.size, T, cfg.diag_pair, cfg.diag_first_tap,
+                                 cfg.diag_tap_length, TAIL_SHIFT)
         out = StepOut(
             pga=list(self.pga),
             phase_code=(self.phi >> 14) & 0x3FF,
@@ -223,6 +347,12 @@ class RefModel:
         while self.pending and self.pending[0][0] <= T:
             _, index, values = self.pending.popleft()
             self.bank.flat[index] = values
+        for access in self.window_reads.pop(T, ()):
+            access.rdata = self._read_word(access.target)
+        if self.search:
+            self.search.visit(T, self.ec_head, self.ec_tail)
+            if T == self.search.last_window:
+                self.diag = self.search.results()
 
         # Inputs of word T
         adc = [wrap(int(word), 11) for word in adc]
@@ -260,7 +390,7 @@ class RefModel:
     def _equalize(self, T):
         taps = (self.ffe >> GUARD)[:, ::-1]
         y = np.einsum("ij,ij->i", taps, self.xf_line.recent(FFE_TAPS))
-        self.s[T - 6] = sat_array(rnd_array(y, 9), 14)
+        self.s[T - 6] = sat_array(rnd_array(y, SOFT_SHIFT), 14)
 
     # Summing junction and gain for index T-5, held in window T+1
     def _junction(self, T, cfg):
@@ -276,7 +406,8 @@ class RefModel:
                 w = sat(self.blw_acc_last[p] >> 4, EST_W)
                 r = (adc[p] << 15) - ec[p] - nx[3 * p] - nx[3 * p + 1] - nx[3 * p + 2] - w
                 r4 = (r + (1 << 10)) >> 11
-                xf.append(sat((r4 * (self.gain_acc[p] >> 8) + (1 << 11)) >> 12, 10))
+                g = self.gain_acc[p] >> GAIN_DROP
+                xf.append(sat((r4 * g + (1 << (INPUT_SHIFT - 1))) >> INPUT_SHIFT, INPUT_W))
         self.xf[n] = xf
         self.xf_line.push(xf)
 
@@ -298,25 +429,29 @@ class RefModel:
         n = T - 8
         modes = [self._mode(p, n) for p in range(PAIRS)]
         past = n - DFE_AGES
+        history = self.history
+        self.history_read[:, n & (RING - 1)] = history
         if TRAINING in modes:
-            dfe_sum = np.einsum("ij,ij->i", dfe_taps, self.a.gather(past)).tolist()
+            dfe_sum = np.einsum("ij,ij->i", dfe_taps, history).tolist()
         if DATAMODE in modes:
             rebuild_sum = np.einsum("ij,ij->i", dfe_taps, self.x.gather(past)).tolist()
         s_all = self.s[n].tolist() if n >= 0 else [0] * PAIRS
-        a_last = self.a[n - 1].tolist()
         threshold = cfg.impulse_threshold
         rows = [[0] * PAIRS for _ in SLICER_STREAMS]
         for p in range(PAIRS):
             s = s_all[p]
             mode = modes[p]
-            # The decision history holds in data mode and stays +1 before training
-            a = a_last[p] if mode == DATAMODE else 1
+            # History shifts in training, holds in data mode and is all +1 in residual mode
             if mode == RESIDUAL:
                 e, v, x, soft, dec = slice_residual(s)
+                history[p] = 1
             elif mode == TRAINING:
                 e, v, x, soft, dec, a = slice_training(s, dfe_sum[p])
+                history[p, 1:] = history[p, :-1].copy()
+                history[p, 0] = a
             else:
                 e, v, x, soft, dec = slice_data(s, rebuild_sum[p])
+            a = int(history[p, 0])
             # The impulse test only applies where the error is small by design
             impulse = n >= 0 and mode != RESIDUAL and threshold != 0 and abs(e) >= threshold
             qualify = n >= 0 and not impulse and (mode != RESIDUAL or self.state == ECHO)
@@ -338,27 +473,47 @@ class RefModel:
 
     # LMS engine, window T: taps of round phase T mod 4
     def _adapt(self, T, cfg):
+        plan = self.plans[T & 3]
+        values = self._update(T, cfg, plan)
+
+        # Restart clear, keeping the reference pair's pinned precursor
+        if self.clear_round is not None and self.clear_round <= T < self.clear_round + 4:
+            old = self.bank.flat[plan.index]
+            pinned = plan.precursor & (plan.pair == cfg.ref_pair)
+            values = np.where(pinned, old if values is None else values, 0)
+
+        # Window writes own their slot's write-back
+        writes = self.window_writes.pop(T, None)
+        if writes:
+            if values is None:
+                values = self.bank.flat[plan.index].copy()
+            for access in writes:
+                values[plan.position[self._flat_index(access.target)]] = access.value
+
+        if values is not None:
+            self.pending.append((T + 2, plan.index, values))
+
+    def _update(self, T, cfg, plan):
         q = self.q_eff
         if not q.any():
-            return
+            return None
         settings = [self._group(cfg, number) for number in range(5)]
         enabled = np.array([entry[0] for entry in settings])
         if not enabled.any():
-            return
+            return None
         shift = np.array([entry[1] for entry in settings], dtype=np.int64)
         leak = np.array([entry[2] for entry in settings], dtype=np.int64)
 
-        plan = self.plans[T & 3]
         n = T - LAT_ERR
+        history_index = (plan.dfe_rows + (n & (RING - 1))) * DFE_TAPS + plan.dfe_columns
         regressor = np.concatenate((
             self.tx_line.buf.ravel()[plan.tx_offset + self.tx_line.head],
             self.xf_line.buf.ravel()[plan.xf_offset + self.xf_line.head],
-            self.a.data.ravel()[plan.dfe_rows + ((n - plan.dfe_ages) & (RING - 1))],
+            self.history_read.ravel()[history_index],
         ))
         table = enable_table(enabled, q, cfg.ref_pair)
-        values = update(plan, self.bank.flat, self.e[n], table, shift, leak, regressor)
-        if values is not None:
-            self.pending.append((T + 2, plan.index, values))
+        exponent = gain_exponents([acc >> 8 for acc in self.gain_acc])
+        return update(plan, self.bank.flat, self.e[n], table, shift, leak, regressor, exponent)
 
     # Gain, BLW, timing loop, monitor, AGC and clip counters
     def _loops(self, T, cfg, adc):
@@ -372,18 +527,18 @@ class RefModel:
             self.gain_acc = [cfg.gain_init << 8] * PAIRS
         elif self._loop_on(cfg.start_gain):
             shift = cfg.gain_shift
-            self.gain_acc = [min(max(g - ((e[p] * v[p]) >> shift), 0), GAIN_ACC_MAX) if q[p] else g
+            self.gain_acc = [min(max(g - rs(e[p] * v[p], shift), 0), GAIN_ACC_MAX) if q[p] else g
                              for p, g in enumerate(self.gain_acc)]
         if self._loop_on(cfg.start_blw):
             shift = cfg.blw_shift
             self.blw_acc = [sat(w + (e[p] << shift), 32) if q[p] else w
                             for p, w in enumerate(self.blw_acc)]
 
-        # Timing detector on the reference pair
+        # First-precursor detector on the reference pair
         r = cfg.ref_pair
-        s_now, s_last = int(self.s.data[r, n & (RING - 1)]), int(self.s.data[r, (n - 1) & (RING - 1)])
-        x_now, x_last = int(self.x.data[r, n & (RING - 1)]), int(self.x.data[r, (n - 1) & (RING - 1)])
-        self.ted = s_now * x_last - s_last * x_now
+        sign = 1 if int(self.x.data[r, n & (RING - 1)]) >= 0 else -1
+        e_last = int(self.e.data[r, (n - 1) & (RING - 1)])
+        self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - sign * (e_last << TED_ERROR_SHIFT)
         if self._loop_on(cfg.start_ted) and q[r]:
             integ = self.integ
             self.integ = sat(integ + (self.ted >> cfg.ted_ki), 32)
@@ -398,10 +553,12 @@ class RefModel:
             if any(impulse):
                 self.impulse_count = [min(c + i, COUNT_MAX)
                                       for c, i in zip(self.impulse_count, impulse)]
+                self.events |= IRQ_IMPULSE
 
         # AGC, one decision per block of 256 windows in the state
         if self.state == AGC:
-            block_end = self.count % AGC_BLOCK == AGC_BLOCK - 1
+            block_end = self.agc_count == AGC_BLOCK - 1
+            self.agc_count = (self.agc_count + 1) % AGC_BLOCK
             for p in range(PAIRS):
                 peak = max(self.agc_peak[p], abs(adc[p]))
                 if block_end:
@@ -411,6 +568,19 @@ class RefModel:
                         self.pga[p] = min(self.pga[p] + 1, 63)
                     peak = 0
                 self.agc_peak[p] = peak
+        else:
+            self.agc_count = 0
+            self.agc_peak = [0] * PAIRS
+
+        # Restart clear of the front end and timing loop at the end of the restart window
+        if T == self.restart_window:
+            self.gain_acc = [cfg.gain_init << 8] * PAIRS
+            self.blw_acc = [0] * PAIRS
+            self.pga = [32] * PAIRS
+            self.agc_count = 0
+            self.agc_peak = [0] * PAIRS
+            self.integ = 0
+            self.phi = 0
 
         # Clip block and count
         clipped = [word == ADC_MIN or word == ADC_MAX for word in adc]
@@ -424,13 +594,27 @@ class RefModel:
     def _sequence(self, T, cfg, lpi, data_start):
         state = self.state
         following = state
+        mse = self.status["mse"]
+        trusted = self.count + 1 >= 1 << (cfg.mse_shift + 2)
+        fired = self._alarm(cfg, mse, cfg.alarm_enable and state == DATA and trusted)
+
         if state == IDLE:
             if cfg.start:
                 following = AGC
-        elif AGC <= state <= DFE:
-            duration = (cfg.dur_agc, cfg.dur_echo, cfg.dur_ffe, cfg.dur_next, cfg.dur_dfe)[state - AGC]
-            if self.count + 1 >= max(duration, 1):
+        elif state == AGC:
+            if self.count + 1 >= max(cfg.dur_agc, 1):
+                following = ECHO
+        elif ECHO <= state <= DFE:
+            duration = (cfg.dur_echo, cfg.dur_ffe, cfg.dur_next, cfg.dur_dfe)[state - ECHO]
+            threshold = cfg.mse_threshold[state - ECHO]
+            converged = threshold != 0 and trusted and _below(mse, threshold)
+            if self.count + 1 >= max(duration, 1) or converged:
                 following = state + 1
+                if state == DFE and not _below(mse, cfg.mse_threshold[-1]):
+                    following = AGC
+                    self.restart_window = T + 1
+                    self.clear_round = (T + 1) // 4 * 4 + 4
+                    self.restart_count = min(self.restart_count + 1, COUNT_MAX)
         elif state == EXPORT:
             if data_start:
                 following = DATA
@@ -439,6 +623,11 @@ class RefModel:
         elif state == DATA:
             if lpi:
                 following = QUIET
+            elif any(fired):
+                following = cfg.retrain_state if AGC <= cfg.retrain_state <= DFE else ECHO
+                self.retrain_count = min(self.retrain_count + 1, COUNT_MAX)
+                self.mse_alarm = tuple(int(bit) for bit in fired)
+                self.events |= IRQ_MSE_ALARM | IRQ_RETRAIN
         elif state == QUIET:
             if not lpi:
                 following = REFRESH
@@ -446,8 +635,18 @@ class RefModel:
             if self.count + 1 >= max(cfg.dur_refresh, 1):
                 following = DATA
         self.state_last = state
-        self.count = 0 if following != state else self.count + 1
+        self.count = 0 if following != state else min(self.count + 1, STATE_COUNT_MAX)
         self.state = following
+        self.snr = tuple(snr(m) for m in mse)
+
+    # MSE alarm timers. Returns the pairs that fire in this window.
+    def _alarm(self, cfg, mse, armed):
+        above = [armed and m > cfg.alarm_threshold for m in mse]
+        holdoff = max(cfg.alarm_holdoff, 1)
+        fired = [high and timer + 1 >= holdoff for high, timer in zip(above, self.alarm_timer)]
+        self.alarm_timer = [min(timer + 1, TIMER_MAX) if high else 0
+                            for high, timer in zip(above, self.alarm_timer)]
+        return fired
 
     # Deskew, pair map and polarity for the output held in window T+1
     def _output(self, T, cfg):
@@ -483,6 +682,7 @@ class RefModel:
             "clip_block": self.clip_block,
             "mse_acc": self.mse_acc,
             "q": self.q_eff,
+            "restart": int(T == self.restart_window),
         }
         return Debug(self, T, loops)
 

@@ -10,9 +10,11 @@ TAPS_PER_LANE = SLOTS * PHASES
 PAIRS = 4
 FFE_TAPS = 16
 DFE_TAPS = 24
-FFE_MAIN = 2
-FFE_PRECURSOR = 1
+FFE_MAIN = 4
+FFE_PRECURSOR = 3
 FFE_CLASS_FIRST = (0, 5, 10)
+# Canceller regressor age of tap 0: error latency plus the FFE main tap
+TX_AGE = 9 + FFE_MAIN
 
 
 def ffe_class(tap):
@@ -35,7 +37,7 @@ class Sizes:
 
     @property
     def tx_depth(self):
-        return self.ec_taps + 11
+        return self.ec_taps + TX_AGE
 
     def ec_class_size(self, slot):
         return (self.ec_taps + SLOTS - 1 - slot) // SLOTS

@@ -11,6 +11,9 @@ def short_config(agc=1, echo=1, ffe=1, nxt=1, dfe=1, start=True, **writes):
     cfg = Config()
     for addr, value in ((0x14, agc), (0x18, echo), (0x1C, ffe), (0x20, nxt), (0x24, dfe)):
         cfg.write(addr, value)
+    # Timer-only phases and no alarm, whatever the reset values
+    for addr in (0xC8, 0xCC, 0xD0, 0xD4, 0xD8, 0xDC):
+        cfg.write(addr, 0)
     for addr, value in writes.items():
         cfg.write(int(addr, 16), value)
     if start:

@@ -35,7 +35,7 @@ def test_estimates_are_exact_convolutions(reduced, count):
 
     ec_model = run.stream("ec", 4)
     for p in range(4):
-        h = np.concatenate((ec_head[p] // 256, (ec_tail[p] // 256) * 16))
+        h = np.concatenate((ec_head[p] // 256, (ec_tail[p] // 256) * 4))
         expected = sat(np.convolve(tx[:, p], h)[:count - 4], 27)
         assert np.array_equal(ec_model[:, p], expected)
     nx_model = run.stream("nx", 4)

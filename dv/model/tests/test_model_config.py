@@ -1,54 +1,88 @@
+import re
+from pathlib import Path
+
 import pytest
 
 from lormodel import Config
 from lormodel import config as reg
 
-RESETS = {
-    0x0000: 0x4C4F4543, 0x0004: 0, 0x0008: 0x20, 0x000C: 0, 0x0010: 0,
-    0x0014: 8192, 0x0018: 120000, 0x001C: 80000, 0x0020: 60000, 0x0024: 60000,
-    0x0028: 256, 0x0030: 0x02000D0A, 0x0034: 0x0200110E, 0x0038: 0x04000F0C,
-    0x003C: 0x03000A07, 0x0040: 0x05000200, 0x0044: 0x00030303, 0x0048: 0x0E0C0610,
-    0x004C: 128, 0x0050: 0x01800300, 0x0054: 0x10, 0x0058: 10, 0x0060: 0,
-    0x0064: 0xE4, 0x0080: 0, 0x0084: 0, 0x0088: 0, 0x008C: 0, 0x0090: 0,
-    0x0094: 0, 0x0098: 0, 0x009C: 0, 0x00A0: 0x20202020, 0x00A4: 0,
-    0x00A8: 128, 0x00AC: 128, 0x00B0: 128, 0x00B4: 128,
-}
+INTERFACE = Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
 
 
-@pytest.mark.parametrize("addr,value", sorted(RESETS.items()))
-def test_reset_values(addr, value):
+def documented_resets():
+    """Reset value of every plain register, from the register map of interface.rst."""
+    text = INTERFACE.read_text()
+    table = text[text.index("Register map\n"):text.index("\nInterrupts\n")]
+    rows = re.findall(r"^   \* - (0x[0-9A-Fa-f]{4})( \+ 4p)?\n     - (\w+)\n     - (\w+)\n     - (\S+)\n",
+                      table, re.M)
+    resets = {}
+    for addr, per_pair, name, _, reset in rows:
+        for pair in range(4 if per_pair else 1):
+            resets[int(addr, 16) + 4 * pair] = (name, int(reset, 0))
+    return resets
+
+
+RESETS = documented_resets()
+
+
+def test_register_map_is_complete():
+    assert len(RESETS) == 56
+    for addr in range(0, 0x8000, 4):
+        assert Config.is_mapped(addr) == (addr in RESETS), hex(addr)
+
+
+@pytest.mark.parametrize("addr", sorted(RESETS), ids=lambda addr: RESETS[addr][0] + hex(addr))
+def test_reset_values(addr):
+    name, value = RESETS[addr]
     # STATUS reads DP_READY once the datapath is out of reset
-    assert Config().read(addr) == value
+    if name == "STATUS":
+        value |= 1 << 5
+    assert Config().read(addr) == value, name
 
 
-def test_decoded_reset_fields():
-    s = Config().settings()
+def test_group_and_loop_fields_decode():
+    cfg = Config()
+    for addr, value in ((0x30, 0x02000D0A), (0x34, 0x0213110E), (0x38, 0x04000F0C),
+                        (0x3C, 0x03000A07), (0x40, 0x85000200), (0x44, 0x00030501),
+                        (0x48, 0x0E0C0610), (0x50, 0x01800300), (0x54, 0x00200010), (0x58, 10)):
+        cfg.write(addr, value)
+    s = cfg.settings()
     head, tail, nxt, ffe, dfe = s.groups
     assert (head.mu_acquire, head.mu_track, head.leak, head.start, head.freeze) == (10, 13, 0, 2, False)
-    assert (tail.mu_acquire, tail.mu_track, tail.start) == (14, 17, 2)
+    assert (tail.mu_acquire, tail.mu_track, tail.leak, tail.start) == (14, 17, 19, 2)
     assert (nxt.mu_acquire, nxt.mu_track, nxt.start) == (12, 15, 4)
     assert (ffe.mu_acquire, ffe.mu_track, ffe.start) == (7, 10, 3)
-    assert (dfe.mu_acquire, dfe.mu_track, dfe.start) == (0, 2, 5)
-    assert (s.start_gain, s.start_blw, s.start_ted) == (3, 3, 3)
+    assert (dfe.mu_acquire, dfe.mu_track, dfe.start, dfe.freeze) == (0, 2, 5, True)
+    assert (s.start_gain, s.start_blw, s.start_ted) == (1, 5, 3)
     assert (s.gain_shift, s.blw_shift, s.ted_kp, s.ted_ki) == (16, 6, 12, 14)
     assert (s.agc_high, s.agc_low) == (768, 384)
-    assert (s.clip_hold, s.impulse_threshold, s.mse_shift) == (16, 0, 10)
+    assert (s.clip_hold, s.impulse_threshold, s.mse_shift) == (16, 32, 10)
     assert s.pair_map == (0, 1, 2, 3)
     assert s.polarity == (0, 0, 0, 0)
     assert s.skew == (0, 0, 0, 0)
 
 
-def test_unmapped_and_coefficient_window_error():
+def test_unmapped_error():
     cfg = Config()
-    for addr in (0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x0100, 0x7FFC, 0x8000, 0xFFFC):
+    for addr in (0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00BC, 0x00EC, 0x010C, 0x7FFC):
         assert cfg.slverr(addr)
         assert cfg.write(addr, 0xFFFFFFFF) is False
         assert cfg.read(addr) == 0
     assert cfg.read(0x0014) == 8192
 
 
+def test_coefficient_window_is_not_a_plain_register():
+    cfg = Config()
+    for addr in (0x8000, 0xA000, 0xFFFC):
+        with pytest.raises(ValueError):
+            cfg.write(addr, 0)
+        with pytest.raises(ValueError):
+            cfg.read(addr)
+
+
 def test_strobe_and_reserved_bits():
     cfg = Config()
+    cfg.write(0x0030, 0x02000D0A)
     assert cfg.write(0x0030, 0xFFFFFFFF, strobe=0b0101)
     assert cfg.read(0x0030) == 0x021F0D1F
     cfg.write(0x0030, 0xFFFFFFFF)

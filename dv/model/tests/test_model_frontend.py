@@ -34,13 +34,14 @@ def test_junction_gain_and_ffe():
     s = run.stream("s", 8)
     n = len(xf)
     r = (adc[:n] << 15) - ec[:n] - nx[:n].reshape(n, 4, 3).sum(axis=2)
-    expected_xf = sat(rnd(rnd(r, 11) * 300, 12), 10)
+    # GAIN_INIT 300 is 300 << 4 on the 20-bit gain, and xf has three fraction bits
+    expected_xf = sat(rnd(rnd(r, 11) * (300 << 4), 13), 13)
     assert np.array_equal(xf, expected_xf)
-    assert (np.abs(xf) == 512).any() and (np.abs(xf) < 100).any()
+    assert (np.abs(xf) == 4096).any() and (np.abs(xf) < 800).any()
 
     for p in range(4):
         y = np.convolve(xf[:, p], ffe[p] >> 8)[:len(s)]
-        assert np.array_equal(s[:, p], sat(rnd(y, 9), 14))
+        assert np.array_equal(s[:, p], sat(rnd(y, 12), 14))
     # residual mode in idle: error and soft output are s itself
     e = run.stream("e", 9)
     assert np.array_equal(e, s[:len(e)])
@@ -56,11 +57,11 @@ def test_unity_gain_passes_adc():
     adc = [[k % 7 - 3, -k % 5, 100, -512] for k in range(40)]
     run.run(adc, [[0] * 4] * 40)
     xf = run.stream("xf", 6)
-    assert np.array_equal(xf, np.clip(np.array(adc)[:len(xf)], -512, 511))
-    # FFE at reset is the main tap alone, 4096 at two symbols
+    assert np.array_equal(xf, np.clip(8 * np.array(adc)[:len(xf)], -4096, 4095))
+    # FFE at reset is the main tap alone, 4096 at four symbols
     s = run.stream("s", 8)
-    assert np.array_equal(s[2:], 8 * xf[:len(s) - 2])
-    assert not np.any(s[:2])
+    assert np.array_equal(s[4:], xf[:len(s) - 4])
+    assert not np.any(s[:4])
 
 
 def test_gain_loads_init_from_window_0():

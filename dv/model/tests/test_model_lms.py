@@ -15,6 +15,10 @@ GROUPS = {
     "dfe": (0x40, 0, 2, 4, 5),
 }
 WIDTHS = {"ec_head": 26, "ec_tail": 20, "next": 22, "ffe": 22, "dfe": 20}
+MAIN = 4
+PRECURSOR = 3
+# Canceller regressor age of tap 0: error latency 9 plus the main tap
+AGE = 9 + MAIN
 
 
 def group_word(mu_acquire, mu_track, leak, start, freeze=False):
@@ -22,7 +26,14 @@ def group_word(mu_acquire, mu_track, leak, start, freeze=False):
 
 
 def rnd(v, s):
-    return v if s == 0 else (v + (1 << (s - 1))) >> s
+    s = np.asarray(s)
+    return np.where(s == 0, v, (v + ((1 << s) >> 1)) >> s)
+
+
+def exponent(g):
+    """Leading-one position of the gain minus 8, by bit test."""
+    return np.array([max((b for b in range(16) if int(x) >> b & 1), default=0) - 8 if x else -8
+                     for x in g])
 
 
 def tz(v, s):
@@ -48,7 +59,7 @@ def phases(reduced):
 
 
 def lms_run(reduced, count=420, seed=4, ref_pair=2, threshold=300, frozen=()):
-    cfg = short_config(agc=1, echo=40, ffe=40, nxt=40, dfe=150, **{"0x4C": 256})
+    cfg = short_config(agc=1, echo=40, ffe=40, nxt=40, dfe=150, **{"0x4C": 100})
     for name, (addr, acq, track, leak, start) in GROUPS.items():
         cfg.write(addr, group_word(acq, track, leak, start, name in frozen))
     cfg.write(0x04, 1 | ref_pair << 4)
@@ -108,31 +119,34 @@ def test_partial_update_bit_exact(reduced):
         state = states[T]
         e = np.array(run.streams["e"][T])
         q = q_all[T]
+        normal = exponent(run.loops["gain"][T])
         before, visible, after = coef[T], coef[T + 1], coef[T + 2]
         for name, (addr, acq, track, leak, start) in GROUPS.items():
             enabled = 2 <= state <= 7 and state >= start and not (name == "dfe" and state >= 6)
             mu = acq if state == start else track
+            if name in ("ec_head", "ec_tail", "next"):
+                mu = np.clip(mu + normal, 0, 31)[VICTIMS if name == "next" else slice(None)][:, None]
             c = before[name]
             if name == "ec_head":
                 taps = np.nonzero(echo_phase[:head] == T % 4)[0]
-                reg = np.array([tx_at(p, T - 11 - taps) for p in range(4)])
+                reg = np.array([tx_at(p, T - AGE - taps) for p in range(4)])
                 mask = np.repeat(q[:, None], len(taps), axis=1)
                 step = rnd(e[:, None] * reg, mu)
             elif name == "ec_tail":
                 taps = np.nonzero(echo_phase[head:] == T % 4)[0]
-                reg = np.array([tx_at(p, T - 11 - head - taps) for p in range(4)])
+                reg = np.array([tx_at(p, T - AGE - head - taps) for p in range(4)])
                 mask = np.repeat(q[:, None], len(taps), axis=1)
                 step = rnd(e[:, None] * reg, mu)
             elif name == "next":
                 taps = np.nonzero(next_phase == T % 4)[0]
-                reg = np.array([tx_at(AGGRESSORS[k], T - 11 - taps) for k in range(12)])
+                reg = np.array([tx_at(AGGRESSORS[k], T - AGE - taps) for k in range(12)])
                 mask = np.repeat(q[VICTIMS][:, None], len(taps), axis=1)
                 step = rnd(e[VICTIMS][:, None] * reg, mu)
             elif name == "ffe":
-                taps = np.nonzero((ffe_phase == T % 4) & (np.arange(16) != 2))[0]
+                taps = np.nonzero((ffe_phase == T % 4) & (np.arange(16) != MAIN))[0]
                 reg = xf_at(T - 9 - taps)
                 mask = np.repeat(q[:, None], len(taps), axis=1)
-                mask[ref_pair, taps == 1] = False
+                mask[ref_pair, taps == PRECURSOR] = False
                 step = -rnd(e[:, None] * reg, mu)
             else:
                 taps = np.nonzero(dfe_phase == T % 4)[0]
@@ -148,9 +162,9 @@ def test_partial_update_bit_exact(reduced):
     # every group was really updated, and fixed taps never moved
     assert all(counts[name] > 50 for name in GROUPS), counts
     ffe_all = np.array([c["ffe"] for c in coef])
-    assert np.all(ffe_all[:, :, 2] == 4096 << 8)
-    assert np.all(ffe_all[:, ref_pair, 1] == 0)
-    assert np.any(ffe_all[:, (ref_pair + 1) % 4, 1] != 0)
+    assert np.all(ffe_all[:, :, MAIN] == 4096 << 8)
+    assert np.all(ffe_all[:, ref_pair, PRECURSOR] == 0)
+    assert np.any(ffe_all[:, (ref_pair + 1) % 4, PRECURSOR] != 0)
     # the clip hold and the impulse threshold both skipped updates
     assert not q_all[100:].all()
 

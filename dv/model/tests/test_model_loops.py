@@ -8,12 +8,19 @@ def rnd(v, s):
     return (v + (1 << (s - 1))) >> s
 
 
+def rs(v, s):
+    """Half away from zero, written with a division so it is independent of the model."""
+    magnitude = (abs(v) + (1 << (s - 1))) // (1 << s)
+    return magnitude if v >= 0 else -magnitude
+
+
 def sat(v, w):
     return int(min(max(v, -(1 << (w - 1))), (1 << (w - 1)) - 1))
 
 
 def test_agc_blocks():
-    cfg = short_config(agc=1024)
+    # HIGH 768, LOW 384
+    cfg = short_config(agc=1024, **{"0x50": 0x0180_0300})
     model = RefModel(cfg)
     peaks = {0: 1023, 100: 800, 300: 500, 900: -1024, 768: 700}
     pga = []
@@ -51,7 +58,7 @@ def _training_loops(count=600, **writes):
 
 
 def test_gain_blw_and_junction():
-    run, cfg = _training_loops(**{"0x48": 0x0E0C_0608, "0x4C": 300})
+    run, cfg = _training_loops(**{"0x48": 0x0E0C_060E, "0x4C": 300})
     states = run.loops["state"]
     gain = np.array(run.loops["gain_acc"])
     blw = np.array(run.loops["blw_acc"])
@@ -65,7 +72,7 @@ def test_gain_blw_and_junction():
         if states[T] == 0:
             expected_gain = [300 << 8] * 4
         else:
-            expected_gain = [min(max(int(gain[T, p]) - ((int(e[p]) * int(v[p])) >> 8), 0), (1 << 24) - 1)
+            expected_gain = [min(max(int(gain[T, p]) - rs(int(e[p]) * int(v[p]), 14), 0), (1 << 24) - 1)
                              if on and q[T, p] else int(gain[T, p]) for p in range(4)]
         assert gain[T + 1].tolist() == expected_gain, T
         expected_blw = [sat(int(blw[T, p]) + (int(e[p]) << 6), 32) if on and q[T, p] else int(blw[T, p])
@@ -74,6 +81,8 @@ def test_gain_blw_and_junction():
         moved += int(np.any(gain[T + 1] != gain[T]))
     assert moved > 100
     assert gain[0].tolist() == [300 << 8] * 4
+    # steps that are no multiple of 2^14, where a plain floor would differ
+    assert np.count_nonzero((e_all * v_all) % 16384) > 100
 
     # junction with the loop values of the right windows
     adc = np.array(run.adc)
@@ -82,24 +91,25 @@ def test_gain_blw_and_junction():
     xf = np.array(run.streams["xf"])
     for n in range(len(states) - 6):
         w = [sat(int(blw[n + 4, p]) >> 4, 27) for p in range(4)]
-        g = gain[n + 5] >> 8
+        g = gain[n + 5] >> 4
         for p in range(4):
             r = (int(adc[n, p]) << 15) - int(ec[n + 4, p]) - int(nx[n + 4, 3 * p:3 * p + 3].sum()) - w[p]
-            assert xf[n + 6, p] == sat(rnd(rnd(r, 11) * int(g[p]), 12), 10), (n, p)
+            assert xf[n + 6, p] == sat(rnd(rnd(r, 11) * int(g[p]), 13), 13), (n, p)
 
 
 def test_timing_loop():
-    run, cfg = _training_loops(**{"0x48": 0x0604_0610, "0x04": 0x21})
+    run, cfg = _training_loops(**{"0x48": 0x0604_0610, "0x04": 0x21, "0xC0": 37})
     states = run.loops["state"]
     phi = run.loops["phi"]
     integ = run.loops["integ"]
     q = np.array(run.loops["q"])
-    s = np.array(run.streams["s"])   # window W holds s(W - 8)
+    e = np.array(run.streams["e"])   # window W holds e(W - 9)
     x = np.array(run.streams["x"])   # window W holds x(W - 9)
     codes = [o.phase_code for o in run.out]
     moved = 0
     for T in range(1, len(states) - 1):
-        ted = int(s[T - 1, 2]) * int(x[T - 1, 2]) - int(s[T - 2, 2]) * int(x[T, 2])
+        sign = 1 if x[T, 2] >= 0 else -1
+        ted = 37 * 128 - sign * int(e[T - 1, 2]) * 512
         if 3 <= states[T] <= 7 and q[T, 2]:
             assert integ[T + 1] == sat(integ[T] + (ted >> 6), 32)
             assert phi[T + 1] == (phi[T] + (ted >> 4) + (integ[T] >> 8)) % (1 << 28)
@@ -198,18 +208,18 @@ def test_integrator_saturates():
     cfg = short_config(ffe=100000, **{"0x48": 0x0004_0610, "0x4C": 0xFFFF})
     freeze_all(cfg)
     run = Run(cfg)
-    # a postcursor gives the detector a steady sign
+    # a precursor gives the detector a steady sign
     ffe = np.zeros((4, 16), dtype=np.int64)
-    ffe[:, 2] = 4096 << 8
+    ffe[:, 4] = 4096 << 8
     ffe[:, 3] = 2048 << 8
     run.model.set_coefficients(ffe=ffe)
     rng = np.random.default_rng(12)
-    count = 3000
+    count = 6000
     adc = np.where(rng.random((count, 4)) < 0.5, 1000, -1000).tolist()
     run.run(adc, [[0] * 4] * count)
     integ = np.array(run.loops["integ"])
-    assert abs(int(integ[-1])) == (1 << 31) - (integ[-1] > 0)
-    assert (np.diff(integ[-200:]) == 0).sum() > 100
+    assert integ.min() == -(1 << 31)
+    assert (integ[-1000:] == -(1 << 31)).sum() > 100
 
 
 def test_status_reads_follow_the_window_stepped():

@@ -4,7 +4,7 @@ from pathlib import Path
 import pytest
 
 from lormodel import lms, model
-from lormodel.slots import Sizes
+from lormodel.slots import FFE_MAIN, FFE_PRECURSOR, Sizes
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "lor_pkg.sv"
 
@@ -14,8 +14,9 @@ EXPECTED = {
     "AdcW": 11, "TxW": 10, "GuardW": lms.GUARD, "EcHeadW": 18, "EcTailW": 12, "NextW": 14,
     "FfeW": 14, "DfeW": 12, "EstFracW": 15, "EcTailShift": model.TAIL_SHIFT,
     "NextShift": model.NEXT_SHIFT, "EstW": model.EST_W, "ResidDropW": 11, "GainW": 16,
-    "GainFracW": 8, "GainAccW": 24, "GainShift": 12, "FfeInW": 10, "FfeMainTap": 2,
-    "FfePreTap": 1, "FfeMainValue": model.FFE_MAIN_VALUE, "SoftShift": 9, "SoftW": 14,
+    "GainFracW": 8, "GainAccW": 24, "GainShift": model.INPUT_SHIFT, "FfeInW": model.INPUT_W,
+    "JuncGainW": 24 - model.GAIN_DROP, "FfeMainTap": FFE_MAIN,
+    "FfeMainValue": model.FFE_MAIN_VALUE, "SoftShift": model.SOFT_SHIFT, "SoftW": 14,
     "ErrW": 14, "DfeSumW": 17, "Pam2Level": 512, "Pam16Step": 64, "ModW": 11,
     "RebuildShift": 9, "TedW": 28, "TedIntW": 32, "TedFreqShift": 8, "PhaseAccW": 28,
     "PhaseCodeW": 10, "PhaseCodeLsb": 14, "PgaW": 6, "AgcBlockSyms": model.AGC_BLOCK,
@@ -45,6 +46,11 @@ def test_scalar_parameters_match(package):
     values = literal_parameters(package)
     for name, expected in EXPECTED.items():
         assert values.get(name) == [expected], name
+
+
+def test_precursor_sits_before_the_main_tap(package):
+    assert re.search(r"localparam\s+int\s+unsigned\s+FfePreTap\s*=\s*FfeMainTap\s*-\s*1\s*;", package)
+    assert FFE_PRECURSOR == FFE_MAIN - 1
 
 
 @pytest.mark.parametrize("reduced", [True, False])

@@ -63,10 +63,11 @@ def test_status_register_and_irq():
         irq.append(out.irq)
         if T == 6:
             assert cfg.read(0x08) == 6 | 1 << 4 | 1 << 5
-            assert cfg.read(0x0C) == 1
-            cfg.write(0x0C, 1)
+            # export entered, and the state changed
+            assert cfg.read(0x0C) == 1 | 8
+            cfg.write(0x0C, 1 | 8)
     assert cfg.read(0x08) == 7 | 1 << 5 | 1 << 6
-    assert cfg.read(0x0C) == 2
+    assert cfg.read(0x0C) == 2 | 8
     assert irq[:6] == [0] * 6 and irq[6] == 1 and irq[7] == 0 and irq[8] == 1
 
 
@@ -83,7 +84,9 @@ def test_soft_reset_keeps_registers():
 
 
 def test_group_enables_follow_state():
-    cfg = short_config(echo=2, ffe=2, nxt=2, dfe=2)
+    groups = {"0x30": 0x0200_0D0A, "0x34": 0x0200_110E, "0x38": 0x0400_0F0C,
+              "0x3C": 0x0300_0A07, "0x40": 0x0500_0200}
+    cfg = short_config(echo=2, ffe=2, nxt=2, dfe=2, **groups)
     model = RefModel(cfg)
     seen = []
     for _ in range(14):

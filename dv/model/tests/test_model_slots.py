@@ -70,7 +70,7 @@ def test_reduced_positions():
     assert (e.lane, e.phase, e.slot) == (2, 2, 2)
     e = ffe_entry(sizes, 3, 4)
     assert (e.lane, e.phase, e.slot) == (12 + 3, 3, 0)
-    assert sizes.tx_depth == 43
+    assert sizes.tx_depth == 45
 
 
 @pytest.mark.parametrize("reduced", [False, True])

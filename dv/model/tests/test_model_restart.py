@@ -1,0 +1,163 @@
+import numpy as np
+
+from model_drive import Run, freeze_all, short_config
+from lormodel import RefModel
+from lormodel.slots import (FFE_MAIN, FFE_PRECURSOR, PHASES, SLOTS, Sizes, dfe_entry, ffe_entry,
+                            next_entry)
+
+ZERO = [0] * 4
+MSE_THRESH_ECHO = 0xC8
+MSE_THRESH_FFE = 0xCC
+MSE_THRESH_DATA = 0xD8
+
+
+def _states(cfg, count, data_start=None):
+    run = Run(cfg)
+    run.run([ZERO] * count, [ZERO] * count, data_start=data_start)
+    return run, [o.seq_state for o in run.out]
+
+
+def test_echo_ends_on_convergence_after_the_dwell():
+    # Zero input gives zero residual errors, so the MSE is 0 and the echo phase
+    # ends once it has lasted S = 2^(1 + 2) = 8 windows
+    cfg = short_config(echo=1000, ffe=5, **{"0x58": 1, hex(MSE_THRESH_ECHO): 1})
+    _, states = _states(cfg, 20)
+    assert states[:13] == [0, 1] + [2] * 8 + [3, 3, 3]
+
+
+def test_zero_threshold_runs_to_the_duration():
+    cfg = short_config(echo=20, **{"0x58": 1})
+    _, states = _states(cfg, 30)
+    assert states[2:22] == [2] * 20 and states[22] == 3
+
+
+def test_training_phase_needs_every_pair_below_threshold():
+    # In training with zero input every error is -512. With MSE_SHIFT = 1 the
+    # average runs A' = A - A/2 + 2^18 from the first training error on.
+    def ffe_length(threshold):
+        cfg = short_config(ffe=200, **{"0x58": 1, hex(MSE_THRESH_FFE): threshold})
+        freeze_all(cfg)
+        _, states = _states(cfg, 220)
+        return states.count(3)
+
+    # The FFE phase starts in window 3, and the first error (index 0) arrives in window 9
+    average, mse = 0, []
+    for T in range(3, 203):
+        mse.append(average >> 1)
+        if T >= 9:
+            average = average - (average >> 1) + 512 * 512
+    # The phase ends at the first count >= 7 with every MSE below the threshold. Without
+    # the dwell, 300000 would end it in its first window.
+    assert mse[7] == 131072
+    for threshold, length in ((1, 200), (131072, 200), (131073, 8), (300000, 8)):
+        assert ffe_length(threshold) == length
+
+
+def _restart_config(**writes):
+    loops = {"0x48": 0x0E0C_0610, "0x50": 0x0180_0300}
+    cfg = short_config(agc=256, echo=2, ffe=2, nxt=2, dfe=2,
+                       **{hex(MSE_THRESH_DATA): 100, "0x4C": 200}, **loops, **writes)
+    return cfg
+
+
+def test_failed_export_check_restarts_from_agc():
+    cfg = _restart_config()
+    cfg.write(0x10, 1 << 6)
+    run = Run(cfg)
+    count = 600
+    run.run([ZERO] * count, [ZERO] * count)
+    states = [o.seq_state for o in run.out]
+    # AGC 1..256, echo 257..258, FFE 259..260, NEXT 261..262, DFE 263..264, restart window 265
+    assert states[256:266] == [1, 2, 2, 3, 3, 4, 4, 5, 5, 1]
+    assert states[266:521] == [1] * 255 and states[521] == 2
+    assert [o.irq for o in run.out[264:267]] == [0, 1, 1]
+    assert [T for T in range(count) if run.out[T].debug["restart"]] == [265, 529]
+
+    # Front end and timing loop clear at the end of the restart window
+    gain = run.loops["gain_acc"]
+    assert gain[265].tolist() != [200 << 8] * 4
+    assert gain[266].tolist() == [200 << 8] * 4
+    assert np.all(run.loops["blw_acc"][265] != 0) and np.all(run.loops["blw_acc"][266] == 0)
+    assert run.loops["phi"][265] != 0 and run.loops["integ"][265] != 0
+    assert run.loops["phi"][266] == 0 and run.loops["integ"][266] == 0
+    assert run.out[266].phase_code == 0
+    # The first AGC block raised every code at its end, the restart returns them to 32.
+    # The block counter restarts with the clear, so the second AGC state has no block end.
+    assert run.out[265].pga == [33] * 4 and run.out[266].pga == [32] * 4
+    assert all(o.pga == [32] * 4 for o in run.out[266:600])
+    # The MSE average is kept
+    assert np.all(run.loops["mse_acc"][266] > 0)
+
+
+def test_restart_counter_and_interrupt():
+    cfg = short_config(agc=1, echo=1, ffe=10, nxt=1, dfe=1, **{hex(MSE_THRESH_DATA): 1})
+    model = RefModel(cfg)
+    restarts, status = [], []
+    for T in range(50):
+        model.step(ZERO, ZERO)
+        restarts.append(cfg.read(0xE8))
+        status.append(cfg.read(0x0C))
+    # AGC 1, echo 2, FFE 3..12, NEXT 13, DFE 14, restart windows 15, 29 and 43.
+    # Training errors of -512 make the MSE 256 at the check.
+    assert restarts[:30] == [0] * 15 + [1] * 14 + [2]
+    assert status[14] & 1 << 6 == 0 and status[15] & 1 << 6
+    assert restarts[-1] == 3
+
+
+def _tap_phase_echo(tap):
+    return (tap // SLOTS) % PHASES
+
+
+def test_restart_clears_every_coefficient_in_one_round():
+    cfg = _restart_config(**{"0x04": 1 | 1 << 4})
+    freeze_all(cfg)
+    run = Run(cfg, keep_coefficients=True)
+    rng = np.random.default_rng(12)
+    model = run.model
+    preload = {
+        "ec_head": rng.integers(-(1 << 20), 1 << 20, model.ec_head.shape),
+        "ec_tail": rng.integers(-(1 << 16), 1 << 16, model.ec_tail.shape),
+        "next": rng.integers(-(1 << 16), 1 << 16, model.next.shape),
+        "ffe": rng.integers(-(1 << 16), 1 << 16, model.ffe.shape),
+        "dfe": rng.integers(-(1 << 16), 1 << 16, model.dfe.shape),
+    }
+    preload["ffe"][:, FFE_MAIN] = 4096 << 8
+    model.set_coefficients(**preload)
+    count = 290
+    run.run([ZERO] * count, [ZERO] * count)
+    # Restart window 265, clear round 268..271
+    sizes = Sizes.build()
+    phase_of = {
+        "ec_head": lambda row, tap: _tap_phase_echo(tap),
+        "ec_tail": lambda row, tap: _tap_phase_echo(tap + sizes.ec_head),
+        "next": lambda row, tap: next_entry(sizes, row, tap).phase,
+        "ffe": lambda row, tap: ffe_entry(sizes, row, tap).phase,
+        "dfe": lambda row, tap: dfe_entry(row, tap + 1).phase,
+    }
+    for group, values in preload.items():
+        for row in range(values.shape[0]):
+            for tap in range(values.shape[1]):
+                kept = group == "ffe" and (tap == FFE_MAIN or (tap == FFE_PRECURSOR and row == 1))
+                phase = phase_of[group](row, tap)
+                # Write-back of window 268 + phase lands two windows later
+                cleared = 268 + phase + 2
+                before = run.coefficients[cleared - 1][group][row, tap]
+                after = run.coefficients[cleared][group][row, tap]
+                assert before == values[row, tap], (group, row, tap)
+                assert after == (values[row, tap] if kept else 0), (group, row, tap)
+    assert np.count_nonzero(run.coefficients[273]["ffe"]) == 5
+
+
+def test_window_write_owns_its_slot_in_the_clear_round():
+    cfg = _restart_config()
+    run = Run(cfg, keep_coefficients=True)
+    model = run.model
+    model.set_coefficients(ec_head=np.full(model.ec_head.shape, 1000))
+    # Echo tap 4 has round cycle 4, so a request in window 268 slot 0 is served in window 269
+    access = model.coef_request(0x8000 + 4 * 4, True, 777, window=268, slot=0)
+    assert access.slot_window == 269
+    count = 280
+    run.run([ZERO] * count, [ZERO] * count)
+    assert run.coefficients[271]["ec_head"][0, 4] == 777
+    assert run.coefficients[271]["ec_head"][1, 4] == 0
+    assert run.coefficients[279]["ec_head"][0, 4] == 777
