@@ -50,6 +50,49 @@ def test_random_closed_loop(seed):
             env={"LOR_RANDOM_SEED": str(seed)})
 
 
+def test_pair_skew_startup():
+    run_top("top_link", "lor_reduced.f", "top_reduced", testcase="pair_skew_startup")
+
+
+def test_quiet_after_drift():
+    run_top("top_link", "lor_reduced.f", "top_reduced", testcase="quiet_after_drift")
+
+
+def test_modulo_wrap():
+    run_top("top_link", "lor_reduced.f", "top_reduced", testcase="modulo_wrap")
+
+
+@pytest.mark.slow
+@pytest.mark.parametrize("case", ["pair_skew_link", "quiet_after_drift_link", "modulo_wrap_link"])
+def test_link_after_full_startup(case):
+    run_top("top_link", "lor_reduced.f", "top_reduced", testcase=case)
+
+
+def test_startup_restart():
+    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="startup_restart")
+
+
+def test_interrupts():
+    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="interrupts")
+
+
+def test_coefficient_window():
+    run_top("top_window", "lor_reduced.f", "top_reduced", testcase="coefficient_window")
+
+
+def test_clip_freeze():
+    run_top("top_window", "lor_reduced.f", "top_reduced", testcase="clip_freeze")
+
+
+def test_diag_reflections():
+    run_top("top_diag", "lor_reduced.f", "top_reduced", testcase="diag_reflections")
+
+
+@pytest.mark.slow
+def test_diag_reflections_full():
+    run_top("top_diag", "lor_full.f", "top_full", testcase="diag_reflections_full")
+
+
 @pytest.mark.slow
 def test_full_100m_30k():
     run_top("top_full", "lor_full.f", "top_full", testcase="bit_exact_100m")

@@ -4,6 +4,9 @@ from lortb import regmap
 from lortb.pins import BenchError
 
 STATE_NAMES = ("idle", "agc", "echo", "ffe", "next", "dfe", "export", "data", "quiet", "refresh")
+FFE_MAIN_TAP = 4
+FFE_PRECURSOR = FFE_MAIN_TAP - 1
+LAT_OUT = 11
 
 
 def check(condition, message):
@@ -20,14 +23,15 @@ def sat(value, width):
 
 
 def first_soft(adc0, gain):
-    """Soft value of index 2 from word 0 alone, with reset coefficients.
+    """Soft value of the index whose main tap holds word 0, with reset coefficients.
 
-    Nothing has been adapted yet, so the residual is the ADC word and the FFE
-    output is the main tap (1.0) times xf(0).
+    Nothing has been adapted yet, so the residual is the ADC word, the junction
+    applies GAIN_INIT with four more fraction bits and the FFE passes xf(0)
+    through its main tap (1.0).
     """
     r4 = rnd(adc0 << 15, 11)
-    xf = sat(rnd(r4 * gain, 12), 10)
-    return sat(rnd(4096 * xf, 9), 14)
+    xf = sat(rnd(r4 * (gain << 4), 13), 13)
+    return sat(rnd(4096 * xf, 12), 14)
 
 
 async def program(env, values):
@@ -49,10 +53,10 @@ async def wait_state(env, state, limit=100_000):
 
 
 class Word0Check:
-    """Checks at window 11 + 2 of every run that the soft output carries word 0.
+    """Checks in every run that the soft output of the main-tap index carries word 0.
 
-    With identity pair map, no polarity and no skew, index 2 comes out in
-    window 13 and its soft value follows from word 0 and the gain of the last
+    With identity pair map, no polarity and no skew, index 4 comes out in
+    window 15 and its soft value follows from word 0 and the gain of the last
     idle window up to window 4 (the gain that xf(0) uses).
     """
 
@@ -65,7 +69,7 @@ class Word0Check:
     def hook(self, run, window, out):
         if window <= 4 and out.seq_state == 0:
             self.gain[run.index] = run.model.cfg.settings().gain_init
-        if window != 13:
+        if window != LAT_OUT + FFE_MAIN_TAP:
             return
         settings = run.model.cfg.settings()
         if settings.pair_map != (0, 1, 2, 3) or any(settings.polarity) or any(settings.skew):
@@ -75,7 +79,7 @@ class Word0Check:
         for pair in range(4):
             expected = first_soft(adc0[pair], gain)
             check(out.rx_soft[pair] == expected,
-                  f"run {run.index}: soft of index 2 on pair {pair} is {out.rx_soft[pair]}, "
+                  f"run {run.index}: soft of index {FFE_MAIN_TAP} on pair {pair} is {out.rx_soft[pair]}, "
                   f"word 0 {adc0[pair]} at gain {gain} gives {expected}")
         self.checked += 1
 

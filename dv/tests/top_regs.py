@@ -77,15 +77,17 @@ class RegisterTest(LorTest):
 
         # Unmapped addresses and the coefficient window answer PSLVERR
         unmapped = regmap.unmapped_addresses()
-        probes = [0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00FC, 0x0100, 0x7FFC]
+        probes = [0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00BC, 0x00EC, 0x010C, 0x7FFC]
         probes += self.rng.sample(unmapped, 24)
-        probes += [0x8000, 0x8004, 0xFFFC] + [0x8000 + 4 * self.rng.randrange(0x2000) for _ in range(8)]
+        # Window addresses outside every block of the reduced build
+        probes += [0x8080, 0x83FC, 0x9030, 0xA160, 0xA300, 0xFFFC]
         items = []
         for addr in probes:
             items.append(ApbItem(write=True, addr=addr, data=self.rng.getrandbits(32)))
             items.append(ApbItem(addr=addr))
         records = await env.transfers(items)
         check(all(record.slverr for record in records), "an unmapped access completed without PSLVERR")
+        check(all(record.data == 0 for record in records[1::2]), "an unmapped read returned data")
         before = dict(env.mirror.values)
         for reg, record in zip(regmap.REGISTERS, await self.read_all(env)):
             if reg.addr in before and reg.name != "IRQ_STATUS":
@@ -97,31 +99,33 @@ class RegisterTest(LorTest):
         env.run.clips = ClipBursts(SEED, rate=1 / 50)
         for name, value in SHORT_DURATIONS.items():
             await env.write(name, value)
-        await env.write("IRQ_ENABLE", 0x7)
+        basic = regmap.IRQ_EXPORT_READY | regmap.IRQ_DATA_MODE | regmap.IRQ_CLIP
+        await env.write("IRQ_ENABLE", basic)
         await env.write("CTRL", regmap.CTRL_START)
         for _ in range(400):
             await env.pins.cycles(3)
-            if env.cfg.irq_status == 0x7:
+            if env.cfg.irq_status & basic == basic:
                 break
-        check(env.cfg.irq_status == 0x7,
+        check(env.cfg.irq_status & basic == basic,
               f"model never raised every interrupt (IRQ_STATUS 0x{env.cfg.irq_status:X})")
         env.run.clips = None
         await env.pins.cycles(3 * 30)
         seen = (await env.read("IRQ_STATUS", finish_slot=2)).data
-        check(seen == 0x7, f"IRQ_STATUS 0x{seen:X} after all three events")
+        check(seen & basic == basic, f"IRQ_STATUS 0x{seen:X} after all three events")
         check(env.pins.sample.irq == 1, "irq_o low with every interrupt enabled and pending")
 
-        await env.write("IRQ_STATUS", 0x7, strobe=0x0)
-        check((await env.read("IRQ_STATUS")).data == 0x7, "W1C with no strobe cleared bits")
+        await env.write("IRQ_STATUS", regmap.IRQ_BITS, strobe=0x0)
+        check((await env.read("IRQ_STATUS")).data == seen, "W1C with no strobe cleared bits")
         await env.write("IRQ_ENABLE", 0x0)
         await env.pins.cycles(2)
         check(env.pins.sample.irq == 0, "irq_o high with IRQ_ENABLE clear")
-        await env.write("IRQ_ENABLE", 0x2)
-        await env.write("IRQ_STATUS", 0x2)
-        check((await env.read("IRQ_STATUS")).data == 0x5, "W1C of DATA_MODE")
+        await env.write("IRQ_ENABLE", regmap.IRQ_DATA_MODE)
+        await env.write("IRQ_STATUS", regmap.IRQ_DATA_MODE)
+        check((await env.read("IRQ_STATUS")).data == seen & ~regmap.IRQ_DATA_MODE,
+              "W1C of DATA_MODE")
         await env.pins.cycles(2)
         check(env.pins.sample.irq == 0, "irq_o high after its only enabled bit was cleared")
-        await env.write("IRQ_STATUS", 0x5)
+        await env.write("IRQ_STATUS", regmap.IRQ_BITS)
         check((await env.read("IRQ_STATUS")).data == 0x0, "W1C of the remaining bits")
         await env.pins.cycles(3 * 20)
         self.results["IRQ events"] = "export ready, data mode, clip"

@@ -77,7 +77,9 @@ class ResetTest(LorTest):
             ApbItem(addr=regmap.addr_of("STATUS")),
             ApbItem(addr=regmap.addr_of("DURATION_ECHO")),
         ])
-        check(records[3].slverr, "coefficient window access after soft reset without PSLVERR")
+        # DP_READY may already be high here, so the read either fails or sees a cleared tap
+        check(records[3].data == 0, "coefficient window read after soft reset returned "
+              f"0x{records[3].data:08X}")
         check(records[5].data == DURATIONS["DURATION_ECHO"], "register lost in soft reset")
         await env.pins.until_window(20)
         check(word0.checked == 3, "word 0 was not checked after the soft reset")

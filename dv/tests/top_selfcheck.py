@@ -6,8 +6,8 @@ from lortb import LorTest, RandomSource, run_uvm_test
 from top_common import check
 
 CORRUPT_WORD = 45
-# Index 47 carries word 45 on the main FFE tap and leaves in window 47 + 11
-FIRST_WRONG_WINDOW = 58
+# Index 49 carries word 45 on the FFE main tap and leaves in window 49 + 11
+FIRST_WRONG_WINDOW = 60
 
 
 class ScoreboardSelfCheck(LorTest):

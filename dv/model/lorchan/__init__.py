@@ -7,10 +7,11 @@ timing loops through the codes the design drives.
 
     from lorchan import Channel
     ch = Channel(length_m=100, seed=1, reduced=False, ppm=0.0, impulses=False,
-                 noise_db=-66.0, skew_percent=1.5)
+                 noise_db=-66.0, skew_percent=1.5, pair_delay=None, reflections=())
     tx = ch.our_tx(T, tx_mode)               # 4 transmit words for word T
     adc = ch.adc(T, pga_codes, phase_code)   # 4 ADC words for word T
     T_a = ch.partner.announce(taps, skew)    # plan the data switch
+    ch.quiet(start, stop, echo_gain=1.02)    # far end silent, echo drifting
 
 Words are drawn in order, T = 0, 1, 2 and so on. ``our_tx(T, tx_mode)`` takes
 the transmit mode (0 silence, 1 PAM-2 training, 2 data) that the PCS uses for
@@ -60,6 +61,12 @@ NEXT loss of 35 to 45 dB per pair combination. FEXT is ignored. The response
 to our own current word is zero (the AFE latency is 1.5 symbols), so
 ``adc(T)`` depends on transmit words up to ``T - 1`` only.
 
+``pair_delay`` adds a far-end delay in symbols to each pair, for example
+``(0, 2.5, 0, 0)`` for pair 1 arriving two and a half symbols late, and
+``reflections`` places extra connectors as ``(metres, coefficient)`` on every
+pair. ``ch.plant.placed`` holds the echo part of each placed connector alone,
+so a test can tell where its reflection shows in the echo canceller.
+
 The full-size plant keeps 256 echo and 64 NEXT taps, beyond the cancellers'
 224 and 48, because a real cable has them. With ``reduced=True`` the cable is
 at most 10 m long and the responses are cut to exactly 32 echo and 12 NEXT
@@ -80,12 +87,22 @@ the training symbols. ``announce(taps, skew)`` picks the earliest window
 ``T_a`` for which the switch can still be honoured and returns it, and the
 PCS must pulse ``pcs_data_start_i`` so that it is sampled with word ``T_a``.
 Physical pair ``p`` then slices data from index ``n = T_a + 21 - skew[p]``,
-whose decision is taken on ADC word ``n - 2`` (the FFE main tap), and the
+whose decision is taken on ADC word ``n - 4`` (the FFE main tap), and the
 partner starts precoding pair ``p`` at the symbol whose largest pulse sample
 lands in that word. ``ch.deskew()`` gives the SKEW depths that put the same
 partner symbol on all four lanes. The partner's levels and launched values
 are in ``ch.partner.levels`` and ``ch.partner.sent``, indexed by partner
 symbol, and ``ch.cursor_symbol(word, pair)`` maps an ADC word to its symbol.
+
+Quiet and forced levels
+-----------------------
+
+``ch.quiet(start, stop, echo_gain)`` models a low-power quiet period over ADC
+words ``start`` to ``stop - 1``. The partner is silent for the symbols that
+land there, and our echo drifts linearly to ``echo_gain`` times its response
+and keeps the new response afterwards. ``ch.partner.force_levels(pair, first,
+levels)`` sends the given PAM-16 levels from partner symbol ``first`` on
+instead of random ones. Both must be set before the symbols are launched.
 """
 
 from .channel import (ADC_SCALE, DEFAULT_NOISE_DB, TX_DATA, TX_SILENCE, TX_TRAINING, Channel,

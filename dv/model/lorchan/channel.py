@@ -43,14 +43,15 @@ class Channel:
     """Four-pair cable, AFE and link partner, stepped one ADC word at a time."""
 
     def __init__(self, length_m=100, seed=1, reduced=False, ppm=0.0, impulses=False,
-                 noise_db=DEFAULT_NOISE_DB, skew_percent=1.5):
+                 noise_db=DEFAULT_NOISE_DB, skew_percent=1.5, pair_delay=None, reflections=()):
         self.length_m = length_m
         self.seed = seed
         self.reduced = reduced
         self.ppm = ppm
         self.impulses = impulses
         self.noise_db = noise_db
-        self.plant = plant_model.build(length_m, seed, reduced, skew_percent)
+        self.plant = plant_model.build(length_m, seed, reduced, skew_percent, pair_delay,
+                                       reflections)
 
         rng = np.random.default_rng([seed, 0xAFE])
         self.adc_offset = rng.uniform(-3.0, 3.0, NUM_PAIRS)
@@ -62,6 +63,7 @@ class Channel:
         self._near_reversed = self.plant.near[:, :, ::-1].copy()
         self._pad = taps
         self._near_flat = self._near_reversed.reshape(NUM_PAIRS, -1)
+        self._drifts = []
         self._tx = np.zeros((NUM_PAIRS, BLOCK + taps))
         self.tx_mode = np.zeros(BLOCK, dtype=np.int64)
         self.tx_count = 0
@@ -217,7 +219,43 @@ class Channel:
         first = self._pad + start - taps + 1
         history = self._tx[:, first:self._pad + start + count]
         windows = np.lib.stride_tricks.sliding_window_view(history, taps, axis=1)
-        return np.einsum("vak,awk->vw", self._near_reversed, windows, optimize=True)
+        near = np.einsum("vak,awk->vw", self._near_reversed, windows, optimize=True)
+        words = np.arange(start, start + count)
+        for first, stop, delta in self._drifts:
+            ramp = np.clip((words - first) / (stop - first), 0.0, 1.0)
+            reversed_delta = delta.reshape(self._near_reversed.shape)
+            near += ramp * np.einsum("vak,awk->vw", reversed_delta, windows, optimize=True)
+        return near
+
+    # Low-power quiet
+    def quiet(self, start, stop, echo_gain=1.0):
+        """Silences the far end over ADC words start .. stop - 1 and lets our echo
+        drift to echo_gain times its response over the same words.
+
+        The echo keeps the drifted response afterwards, as after a change of
+        temperature. The partner is silent for the symbols whose main cursor
+        lands in those words, and its precoder carries the zeros in its history.
+        """
+        if start < self.next_word or stop <= start:
+            raise ValueError(f"quiet span {start} to {stop} must lie after word {self.next_word - 1}")
+        spans = [(self.cursor_symbol(start, pair), self.cursor_symbol(stop - 1, pair) + 1)
+                 for pair in range(NUM_PAIRS)]
+        self.partner.silence(spans)
+        if echo_gain != 1.0:
+            delta = np.zeros_like(self.plant.near)
+            for pair in range(NUM_PAIRS):
+                delta[pair, pair] = (echo_gain - 1.0) * self.plant.near[pair, pair]
+            self._drifts.append((start, stop, delta[:, :, ::-1].reshape(NUM_PAIRS, -1).copy()))
+        return spans
+
+    def echo(self, word):
+        """Echo response [pair, tap] that ADC word `word` sees, per unit of launch amplitude."""
+        near = np.array([self.plant.near[pair, pair] for pair in range(NUM_PAIRS)])
+        for first, stop, delta in self._drifts:
+            ramp = min(max((word - first) / (stop - first), 0.0), 1.0)
+            reversed_delta = delta.reshape(self._near_reversed.shape)[:, :, ::-1]
+            near += ramp * np.array([reversed_delta[pair, pair] for pair in range(NUM_PAIRS)])
+        return near
 
     def _advance_phase(self, phase_code):
         step = (int(phase_code) - self._last_code + PHASE_STEPS // 2) % PHASE_STEPS - PHASE_STEPS // 2
@@ -264,7 +302,11 @@ class Channel:
         # Single-word copy of analog(), kept apart for speed
         taps = self._near_reversed.shape[2]
         history = self._tx[:, self._pad + T - taps + 1:self._pad + T + 1]
-        signal = self._near_flat @ history.ravel() / TX_FULL_SCALE
+        signal = self._near_flat @ history.ravel()
+        for first, stop, delta in self._drifts:
+            if T > first:
+                signal += min((T - first) / (stop - first), 1.0) * (delta @ history.ravel())
+        signal /= TX_FULL_SCALE
 
         position = (T + theta + self.start_phase) * self._rate - self.plant.far_delay
         whole = np.floor(position)

@@ -12,7 +12,7 @@ REBUILD_SHIFT = 9
 # Receive path offsets that place the partner's first precoded symbol
 ANNOUNCE_LEAD = 32
 LATENCY_OUT = 11
-FFE_MAIN_TAP = 2
+FFE_MAIN_TAP = 4
 
 BLOCK = 1 << 16
 
@@ -43,6 +43,8 @@ class Partner:
         self.taps = None
         self.announce_window = None
         self._blocks = {}
+        self._silent = []
+        self._forced = []
 
     # Level sources
     def _block(self, index):
@@ -82,6 +84,33 @@ class Partner:
             new[:, :old.shape[1]] = old
             setattr(self, name, new)
 
+    # Quiet spans and forced levels, both set before the symbols are launched
+    def silence(self, spans):
+        """No signal from partner symbol first to stop - 1, per pair (first, stop)."""
+        for pair, (first, stop) in enumerate(spans):
+            if first <= self.generated:
+                raise ValueError(f"pair {pair}: symbol {first} is already launched")
+            self._silent.append((pair, first, stop))
+
+    def force_levels(self, pair, first, levels):
+        """Sends `levels` from data symbol `first` on instead of random ones."""
+        if first <= self.generated:
+            raise ValueError(f"pair {pair}: symbol {first} is already launched")
+        self._forced.append((pair, first, np.asarray(levels, dtype=np.int64)))
+
+    def _silent_mask(self, pair, start, stop):
+        mask = np.zeros(stop - start, dtype=bool)
+        for silent_pair, first, last in self._silent:
+            if silent_pair == pair:
+                mask[max(first, start) - start:max(min(last, stop), start) - start] = True
+        return mask
+
+    def _level(self, pair, k, drawn):
+        for forced_pair, first, levels in self._forced:
+            if forced_pair == pair and first <= k < first + levels.size:
+                return int(levels[k - first])
+        return drawn
+
     def start_training(self, symbol):
         if self.train_start is None:
             self.train_start = max(symbol, self.generated + 1)
@@ -103,11 +132,20 @@ class Partner:
             span = slice(begin - start, switch - start)
             self.levels[pair, begin:switch] = 8 * train[pair, span]
             self.sent[pair, begin:switch] = TRAIN_SOFT * train[pair, span]
+            if self._silent and switch > begin:
+                quiet = self._silent_mask(pair, begin, switch)
+                self.levels[pair, begin:switch][quiet] = 0
+                self.sent[pair, begin:switch][quiet] = 0.0
             fixed = switch <= last and np.issubdtype(self.taps.dtype, np.integer)
+            silent = self._silent_mask(pair, switch, last + 1) if self._silent else None
             for k in range(switch, last + 1):
+                if silent is not None and silent[k - switch]:
+                    self.levels[pair, k] = 0
+                    self.sent[pair, k] = 0.0
+                    continue
                 history = self.sent[pair, max(k - DFE_TAPS, 0):k][::-1]
                 history = np.pad(history, (0, DFE_TAPS - history.size))
-                level = int(data[pair, k - start])
+                level = self._level(pair, k, int(data[pair, k - start]))
                 self.levels[pair, k] = level
                 if fixed:
                     self.sent[pair, k] = precode_fixed(level, history, self.taps[pair])
@@ -121,19 +159,24 @@ class Partner:
             self._grow(k + 1)
         if self.train_start is not None and k >= self.train_start:
             index, offset = divmod(k, BLOCK)
-            signs = self._block(index)[0][:, offset]
+            signs = self._block(index)[0][:, offset].copy()
+            for pair in range(NUM_PAIRS):
+                if self._silent and self._silent_mask(pair, k, k + 1)[0]:
+                    signs[pair] = 0
             self.levels[:, k] = 8 * signs
             self.sent[:, k] = TRAIN_SOFT * signs
         self.generated = k
 
-    def announce(self, taps, skew=(0, 0, 0, 0), earliest=None):
+    def announce(self, taps, skew=(0, 0, 0, 0), earliest=None, main_tap=None):
         """Plan the switch to precoded data and return the window T_a.
 
         The PCS must pulse pcs_data_start_i so that it is sampled with word
         T_a. Pair p then slices data from index n = T_a + 21 - skew[p], whose
-        decision is taken on ADC word n - 2, the FFE main tap. The partner
-        starts precoding at the symbol whose main cursor falls in that word.
+        decision is taken on ADC word n - main_tap (the FFE main tap, 4 unless
+        given). The partner starts precoding at the symbol whose main cursor
+        falls in that word.
         """
+        main_tap = FFE_MAIN_TAP if main_tap is None else main_tap
         taps = np.asarray(taps)
         if taps.shape != (NUM_PAIRS, DFE_TAPS):
             raise ValueError("taps must be 4 x 24, pair 0 first")
@@ -143,7 +186,7 @@ class Partner:
             first = []
             for pair in range(NUM_PAIRS):
                 index = window + ANNOUNCE_LEAD - LATENCY_OUT - skew[pair]
-                first.append(self._channel.cursor_symbol(index - FFE_MAIN_TAP, pair))
+                first.append(self._channel.cursor_symbol(index - main_tap, pair))
             if min(first) > self.generated:
                 break
             window += 1

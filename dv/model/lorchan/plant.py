@@ -29,6 +29,7 @@ class Plant:
     pair_metres: np.ndarray
     next_loss_db: np.ndarray  # [victim, aggressor] at 100 MHz, 0 on the diagonal
     sample_offset: float      # our sampling instant after our transmit edge, symbols
+    placed: np.ndarray        # [reflection, pair, tap], echo part of each placed reflection
 
 
 def _reflections(rng, metres):
@@ -86,9 +87,18 @@ def _next_transfer(freq, rng, metres, reduced, loss_db):
     return transfer * (10 ** (-loss_db / 20) / level)
 
 
-def build(length_m, seed, reduced, skew_percent=1.5):
+def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflections=()):
+    """Plant of one installation.
+
+    pair_delay adds a far-end delay in symbols per pair on top of the length
+    spread, and reflections places connectors as (distance in metres,
+    reflection coefficient) on every pair, on top of the drawn ones.
+    """
     if reduced and length_m > REDUCED_MAX_METRES:
         raise ValueError(f"reduced channel spans at most {REDUCED_MAX_METRES} m")
+    for distance, _ in reflections:
+        if not 0.0 < distance < length_m:
+            raise ValueError(f"reflection at {distance} m lies outside the {length_m} m cable")
     rng = np.random.default_rng([seed, 0x5EED])
     freq = cable.frequency_grid()
     front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
@@ -104,9 +114,15 @@ def build(length_m, seed, reduced, skew_percent=1.5):
     pair_metres = length_m * (1 + spread * skew_percent / 100)
     next_loss = np.zeros((NUM_PAIRS, NUM_PAIRS))
     near = np.zeros((NUM_PAIRS, NUM_PAIRS, echo_taps))
+    placed = np.zeros((len(reflections), NUM_PAIRS, echo_taps))
     for victim in range(NUM_PAIRS):
         echo = cable.pulse(freq, front * afe * _echo_transfer(freq, rng, pair_metres[victim]))
         near[victim, victim] = cable.sample(echo, sample_offset, echo_taps)
+        # Placed connectors draw nothing from rng, so a seed keeps its plant
+        for number, path in enumerate(reflections):
+            part = cable.pulse(freq, front * afe * _sum_of_paths(freq, [path]))
+            placed[number, victim] = cable.sample(part, sample_offset, echo_taps)
+            near[victim, victim] += placed[number, victim]
         for aggressor in range(NUM_PAIRS):
             if aggressor == victim:
                 continue
@@ -117,13 +133,16 @@ def build(length_m, seed, reduced, skew_percent=1.5):
 
     # The current word never carries its own transmit symbol
     near[:, :, 0] = 0.0
+    placed[:, :, 0] = 0.0
 
     far_table = np.zeros((NUM_PAIRS, FAR_PHASES + 1, FAR_TAPS))
     for pair in range(NUM_PAIRS):
         far = cable.pulse(freq, front * cable.cable(freq, pair_metres[pair], with_delay=False))
         far_table[pair] = cable.phase_table(far, FAR_TAPS, FAR_PHASES)
     far_delay = pair_metres * cable.DELAY_PER_METRE
+    if pair_delay is not None:
+        far_delay = far_delay + np.asarray(pair_delay, dtype=float)
 
     return Plant(near=near, far_table=far_table, far_delay=far_delay,
                  pair_metres=pair_metres, next_loss_db=next_loss,
-                 sample_offset=sample_offset)
+                 sample_offset=sample_offset, placed=placed)

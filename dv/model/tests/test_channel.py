@@ -12,6 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from lorchan import Channel, pga_gain  # noqa: E402
 from lorchan import cable, plant  # noqa: E402
 from lorchan.partner import precode_fixed  # noqa: E402
+from lormodel.slots import FFE_MAIN  # noqa: E402
 
 
 def _drive(ch, count, mode, pga=(32, 32, 32, 32), phase=0):
@@ -207,7 +208,8 @@ def test_announce_lands_the_first_symbol_on_the_switch_index():
     skew = ch.deskew()
     announce = ch.partner.announce(np.zeros((4, 24), dtype=np.int64), skew)
     for pair in range(4):
-        word = announce + 32 - 11 - skew[pair] - 2
+        # Index n is decided on ADC word n - FFE_MAIN
+        word = announce + 32 - 11 - skew[pair] - FFE_MAIN
         assert ch.cursor_symbol(word, pair) == ch.partner.data_start[pair]
     # With the deskew depths every lane carries the same partner symbol
     assert len(set(ch.partner.data_start)) == 1

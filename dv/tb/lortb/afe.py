@@ -38,7 +38,7 @@ class AfeDriver(uvm_driver):
             pga, phase_code = [PGA_RESET] * PAIRS, 0
         words = run.source.adc(word, pga, phase_code)
         if run.clips is not None:
-            words = run.clips.apply(words)
+            words = run.clips.apply(words, word)
         run.adc[word] = words
         run.codes.pop(codes_window - 4, None)
         if word > 64:

@@ -94,11 +94,16 @@ class ApbMonitor(uvm_monitor):
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
+        self.setup_ap = uvm_analysis_port("setup_ap", self)
         self.driver = None
         self.wait_states = 0
 
     def observe(self, pins, sample, captured):
         driver = self.driver
+        if driver.phase == "setup":
+            timebase = pins.timebase
+            self.setup_ap.write((driver.current, timebase.cycle, timebase.window, timebase.slot))
+            return
         if driver.phase != "access":
             self.wait_states = 0
             return

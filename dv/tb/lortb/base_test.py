@@ -53,7 +53,8 @@ async def run_uvm_test(test_class):
     elapsed = time.monotonic() - start
     board = test.env.scoreboard
     cocotb.log.info(f"{test_class.__name__}: {board.windows_compared} windows compared, "
-                    f"{board.reads_checked} reads and {board.writes_checked} writes checked, "
+                    f"{board.reads_checked} reads, {board.writes_checked} writes and "
+                    f"{board.coef_checked} coefficient accesses checked, "
                     f"{elapsed:.1f} s")
     for key, value in test.results.items():
         cocotb.log.info(f"  {key}: {value}")

@@ -107,6 +107,7 @@ class LorEnv(uvm_env):
         self.afe.monitor.ap.connect(self.scoreboard.afe_export)
         self.pcs.rx_monitor.ap.connect(self.scoreboard.window_export)
         self.apb.monitor.ap.connect(self.scoreboard.apb_export)
+        self.apb.monitor.setup_ap.connect(self.scoreboard.setup_export)
         self.scoreboard.cov_ap.connect(self.coverage.analysis_export)
         self.scoreboard.window_hooks.append(self._announce_hook)
 
@@ -185,10 +186,15 @@ class LorEnv(uvm_env):
 
     # Data switch
     def _announce_hook(self, run, window, out):
-        if out.seq_state != EXPORT_STATE or not run.auto_announce or run.announce_word is not None:
+        # Every entry into export, the first and one after each retrain, gets its own announcement
+        if out.seq_state != EXPORT_STATE:
+            run.export_seen = None
             return
         if run.export_seen is None:
             run.export_seen = window
+            run.announce_word = None
+        if not run.auto_announce or run.announce_word is not None:
+            return
         if window < run.export_seen + run.announce_delay:
             return
         settings = run.model.cfg.settings()

@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 BLOCK_ID = 0x4C4F4543
 COEF_BASE = 0x8000
+IRQ_BITS = 0x1FF
 
 
 @dataclass(frozen=True)
@@ -23,23 +24,23 @@ REGISTERS = [
     Register("ID", 0x0000, "RO", BLOCK_ID),
     Register("CTRL", 0x0004, "RW", 0, 0x0000_0037),
     Register("STATUS", 0x0008, "RO", 0),
-    Register("IRQ_STATUS", 0x000C, "W1C", 0, 0x0000_0007),
-    Register("IRQ_ENABLE", 0x0010, "RW", 0, 0x0000_0007),
+    Register("IRQ_STATUS", 0x000C, "W1C", 0, IRQ_BITS),
+    Register("IRQ_ENABLE", 0x0010, "RW", 0, IRQ_BITS),
     Register("DURATION_AGC", 0x0014, "RW", 8192, 0x000F_FFFF),
-    Register("DURATION_ECHO", 0x0018, "RW", 120000, 0x000F_FFFF),
-    Register("DURATION_FFE", 0x001C, "RW", 80000, 0x000F_FFFF),
+    Register("DURATION_ECHO", 0x0018, "RW", 60000, 0x000F_FFFF),
+    Register("DURATION_FFE", 0x001C, "RW", 100000, 0x000F_FFFF),
     Register("DURATION_NEXT", 0x0020, "RW", 60000, 0x000F_FFFF),
-    Register("DURATION_DFE", 0x0024, "RW", 60000, 0x000F_FFFF),
+    Register("DURATION_DFE", 0x0024, "RW", 100000, 0x000F_FFFF),
     Register("DURATION_REFRESH", 0x0028, "RW", 256, 0x000F_FFFF),
-    _group("GROUP_EC_HEAD", 0x0030, 0x0200_0D0A),
-    _group("GROUP_EC_TAIL", 0x0034, 0x0200_110E),
-    _group("GROUP_NEXT", 0x0038, 0x0400_0F0C),
-    _group("GROUP_FFE", 0x003C, 0x0300_0A07),
-    _group("GROUP_DFE", 0x0040, 0x0500_0200),
+    _group("GROUP_EC_HEAD", 0x0030, 0x0200_0907),
+    _group("GROUP_EC_TAIL", 0x0034, 0x0200_0B09),
+    _group("GROUP_NEXT", 0x0038, 0x0400_0B09),
+    _group("GROUP_FFE", 0x003C, 0x0300_0C09),
+    _group("GROUP_DFE", 0x0040, 0x0300_0100),
     Register("LOOP_START", 0x0044, "RW", 0x0003_0303, 0x000F_0F0F),
-    Register("LOOP_GAIN", 0x0048, "RW", 0x0E0C_0610, 0x1F1F_1F1F),
+    Register("LOOP_GAIN", 0x0048, "RW", 0x0801_060A, 0x1F1F_1F1F),
     Register("GAIN_INIT", 0x004C, "RW", 128, 0x0000_FFFF),
-    Register("AGC", 0x0050, "RW", 0x0180_0300, 0x07FF_07FF),
+    Register("AGC", 0x0050, "RW", 0x0100_0200, 0x07FF_07FF),
     Register("IMPULSE", 0x0054, "RW", 0x0000_0010, 0x3FFF_00FF),
     Register("MSE_CTRL", 0x0058, "RW", 10, 0x0000_000F),
     Register("SKEW", 0x0060, "RW", 0, 0x0000_FFFF),
@@ -53,20 +54,61 @@ REGISTERS = [
     Register("PHASE", 0x00A4, "RO", 0),
 ] + [
     Register(f"GAIN_{p}", 0x00A8 + 4 * p, "RO", 128) for p in range(4)
+] + [
+    Register("TED_CTRL", 0x00C0, "RW", 3, 0x0007_FFFF),
+    Register("TED_ACQUIRE", 0x00C4, "RW", 0, 0x0000_FFFF),
+] + [
+    Register(f"MSE_THRESH_{phase}", 0x00C8 + 4 * number, "RW", 0, 0xFFFF_FFFF)
+    for number, phase in enumerate(("ECHO", "FFE", "NEXT", "DFE", "DATA"))
+] + [
+    Register("ALARM_CTRL", 0x00DC, "RW", 0, 0x800F_FFFF),
+    Register("ALARM_THRESH", 0x00E0, "RW", 0, 0xFFFF_FFFF),
+    # START is a pulse and reads 0
+    Register("DIAG_CTRL", 0x00E4, "RW", 0, 0xFFFF_FF30),
+    Register("RESTARTS", 0x00E8, "RO", 0),
+] + [
+    Register(f"SNR_{p}", 0x00F0 + 4 * p, "RO", 0xFFFF) for p in range(4)
+] + [
+    Register("DIAG_TAP", 0x0100, "RO", 0),
+    Register("DIAG_AMPLITUDE", 0x0104, "RO", 0),
+    Register("DIAG_DISTANCE", 0x0108, "RO", 0),
 ]
 
 BY_NAME = {reg.name: reg for reg in REGISTERS}
 BY_ADDR = {reg.addr: reg for reg in REGISTERS}
 
 # Status registers follow the datapath and are predicted by the model
-STATUS_NAMES = {"STATUS", "PGA", "PHASE"} | {
-    f"{kind}_{p}" for kind in ("MSE", "COUNT", "GAIN") for p in range(4)}
+STATUS_NAMES = {"STATUS", "PGA", "PHASE", "RESTARTS", "DIAG_TAP", "DIAG_AMPLITUDE",
+                "DIAG_DISTANCE"} | {
+    f"{kind}_{p}" for kind in ("MSE", "COUNT", "GAIN", "SNR") for p in range(4)}
 
 # CTRL fields
 CTRL_START = 1 << 0
 CTRL_SOFT_RESET = 1 << 1
 CTRL_ROLE_MASTER = 1 << 2
 STATUS_DP_READY = 1 << 5
+STATUS_DIAG_BUSY = 1 << 8
+STATUS_MSE_ALARM = 0xF << 12
+DIAG_START = 1 << 0
+
+# IRQ_STATUS bits
+IRQ_EXPORT_READY = 1 << 0
+IRQ_DATA_MODE = 1 << 1
+IRQ_CLIP = 1 << 2
+IRQ_STATE = 1 << 3
+IRQ_MSE_ALARM = 1 << 4
+IRQ_RETRAIN = 1 << 5
+IRQ_RESTART = 1 << 6
+IRQ_IMPULSE = 1 << 7
+IRQ_DIAG_DONE = 1 << 8
+
+# Coefficient window blocks: name, base, stride per block, blocks, taps (full, reduced)
+COEF_BLOCKS = (
+    ("echo", 0x8000, 0x400, 4, (224, 32)),
+    ("next", 0x9000, 0x100, 12, (48, 12)),
+    ("ffe", 0xA000, 0x40, 4, (16, 16)),
+    ("dfe", 0xA100, 0x80, 4, (24, 24)),
+)
 
 
 def addr_of(name):
@@ -79,6 +121,26 @@ def is_mapped(addr):
 
 def strobe_mask(strobe):
     return sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+
+
+def coef_address(block, number, tap):
+    """Byte address of tap `tap` of one block, DFE taps numbered from 1."""
+    for name, base, stride, _, _ in COEF_BLOCKS:
+        if name == block:
+            return base + stride * number + 4 * (tap - 1 if block == "dfe" else tap)
+    raise KeyError(block)
+
+
+def coef_taps(reduced):
+    """Every (block, number, tap, address) of the window."""
+    taps = []
+    for name, base, stride, blocks, sizes in COEF_BLOCKS:
+        count = sizes[1] if reduced else sizes[0]
+        first = 1 if name == "dfe" else 0
+        for number in range(blocks):
+            for tap in range(first, first + count):
+                taps.append((name, number, tap, coef_address(name, number, tap)))
+    return taps
 
 
 def unmapped_addresses():
@@ -108,7 +170,7 @@ class RegisterMirror:
             self.values[reg.addr] = (self.values[reg.addr] & ~mask) | (data & mask)
 
     def raise_irq(self, bits):
-        self.values[BY_NAME["IRQ_STATUS"].addr] |= bits & 0x7
+        self.values[BY_NAME["IRQ_STATUS"].addr] |= bits & IRQ_BITS
 
     def read(self, addr):
         return self.values[addr & 0xFFFC]

@@ -20,6 +20,7 @@ def _imp(name, parent, function):
     return uvm_subscriber.uvm_AnalysisImp(name, parent, function)
 
 
+TRACE_SPAN = 5
 TRACE_STREAMS = ("adc", "ec", "nx", "xf", "s", "e", "v", "x", "mode", "qualify", "impulse",
                  "soft", "dec", "erasure")
 
@@ -46,11 +47,14 @@ class LorScoreboard(uvm_component):
         self.afe_export = _imp("afe_export", self, self.write_afe)
         self.apb_export = _imp("apb_export", self, self.write_apb)
         self.irq_export = _imp("irq_export", self, self.write_irq)
+        self.setup_export = _imp("setup_export", self, self.write_setup)
         self.cov_ap = uvm_analysis_port("cov_ap", self)
         self.env = None
         self.windows_compared = 0
         self.reads_checked = 0
         self.writes_checked = 0
+        self.coef_checked = 0
+        self.coef_pending = None
         self.window_hooks = []
         self.last_out = None
         self.started = time.monotonic()
@@ -75,12 +79,21 @@ class LorScoreboard(uvm_component):
         model = run.model
         if model.window != window:
             raise BenchError(f"model is at window {model.window}, design at window {window}")
-        before = self.env.cfg.irq_status
-        out = model.step(word.adc, word.tx, lpi=word.lpi, data_start=word.data_start)
+        # Every event pulse of the window counts, also one whose bit is already set,
+        # because a W1C in the same cycle leaves such a bit set too
+        cfg = self.env.cfg
+        pulses = []
+        cfg.raise_irq = lambda bits: (pulses.append(bits), type(cfg).raise_irq(cfg, bits))
+        try:
+            out = model.step(word.adc, word.tx, lpi=word.lpi, data_start=word.data_start)
+        finally:
+            del cfg.raise_irq
         run.status_history[window] = {addr: model.cfg.read(addr) for addr in STATUS_ADDRS}
         run.status_history.pop(window - 8, None)
-        raised = self.env.cfg.irq_status & ~before
-        run.raised[window] = raised
+        raised = 0
+        for bits in pulses:
+            raised |= bits
+        run.raised[window] = raised & regmap.IRQ_BITS
 
         seen = {
             "pga": afe[0], "phase_code": afe[1], "role_master": afe[2],
@@ -129,8 +142,9 @@ class LorScoreboard(uvm_component):
                 ring = getattr(run.model, stream, None)
                 if ring is None or not hasattr(ring, "data"):
                     continue
-                values = [int(ring[n][pair]) for n in range(index - 3, index + 1)]
-                lines.append(f"    {stream}[{index - 3}..{index}]: {values}")
+                # Back to the index under the FFE main tap, which feeds this soft value
+                values = [int(ring[n][pair]) for n in range(index - TRACE_SPAN, index + 1)]
+                lines.append(f"    {stream}[{index - TRACE_SPAN}..{index}]: {values}")
         return "\n" + "\n".join(lines)
 
     def _apply_pending(self, run, window):
@@ -168,13 +182,81 @@ class LorScoreboard(uvm_component):
                          f"windows {window - 3} to {window}: {states})")
 
     def expected_irq_status(self):
-        return self.env.cfg.irq_status & 0x7
+        return self.env.cfg.irq_status & regmap.IRQ_BITS
+
+    # Coefficient window
+    def write_setup(self, item):
+        """Hands a window access to the model in its setup cycle. The request
+        itself is taken in the first access cycle (cycle A), one cycle later."""
+        apb_item, _, window, slot = item
+        self.coef_pending = None
+        addr = apb_item.addr & 0xFFFC
+        if addr < regmap.COEF_BASE:
+            return
+        env = self.env
+        run = env.run
+        timebase = env.pins.timebase
+        if timebase.in_reset:
+            self.coef_pending = ("reset", run, timebase.settled_in_reset())
+            return
+        # Between the release and the first strobe DP_READY is not predicted
+        if window is None or window < 0:
+            self.coef_pending = ("early", run, None)
+            return
+        pair_map = env.mirror.read(regmap.addr_of("PAIR_MAP"))
+        ref_pair = env.mirror.read(CTRL) >> 4 & 3
+        request_window, request_slot = (window + 1, 0) if slot == 2 else (window, slot + 1)
+        access = run.model.coef_request(
+            addr, apb_item.write, apb_item.data, window=request_window, slot=request_slot,
+            strobe=apb_item.strobe,
+            pair_map=tuple(pair_map >> (2 * lane) & 3 for lane in range(4)), ref_pair=ref_pair)
+        self.coef_pending = ("served", run, access)
+
+    def _check_coef(self, record, addr):
+        kind, run, detail = self.coef_pending
+        self.coef_pending = None
+        where = (f"APB {'write' if record.write else 'read'} 0x{addr:04X} completed at cycle "
+                 f"{record.cycle} (window {record.window} slot {record.slot})")
+        if kind == "early":
+            if record.write and not record.slverr:
+                raise BenchError(f"{where}: a window write before the first strobe was accepted")
+            return
+        if kind == "reset" or run is not self.env.run:
+            if not record.slverr or (not record.write and record.data):
+                raise BenchError(f"{where}: PSLVERR {record.slverr} data 0x{record.data:08X} "
+                                 "with the datapath in reset, expected PSLVERR and 0")
+            if kind == "reset" and detail and record.wait_states:
+                raise BenchError(f"{where}: {record.wait_states} wait states in reset, expected none")
+            self.coef_checked += 1
+            return
+
+        access = detail
+        done = 3 * record.window + record.slot
+        if record.slverr != int(access.err):
+            raise BenchError(f"{where}: PSLVERR {record.slverr}, expected {int(access.err)}")
+        if done != access.done:
+            raise BenchError(f"{where}: expected completion in window {access.done // 3} slot "
+                             f"{access.done % 3}, request in cycle {access.request}, tap slot "
+                             f"in cycle {access.slot_cycle}")
+        if not record.write:
+            expected = 0 if access.err else access.rdata
+            if expected is None:
+                raise BenchError(f"{where}: the model has not served the read yet")
+            if record.data != expected:
+                raise BenchError(f"{where}: read 0x{record.data:08X}, expected 0x{expected:08X} "
+                                 f"({access.target})")
+        self.coef_checked += 1
 
     # APB
     def write_apb(self, record):
         env = self.env
         run = env.run
         addr = record.addr & 0xFFFF
+        if addr >= regmap.COEF_BASE:
+            if self.coef_pending is None:
+                raise BenchError(f"APB access 0x{addr:04X} at cycle {record.cycle} without a setup phase")
+            self._check_coef(record, addr)
+            return
         mapped = regmap.is_mapped(addr)
         if record.slverr != int(not mapped):
             raise BenchError(f"APB {'write' if record.write else 'read'} 0x{addr:04X} at cycle "
@@ -190,7 +272,7 @@ class LorScoreboard(uvm_component):
             old = env.mirror.read(reg.addr)
             env.mirror.write(reg.addr, record.data, record.strobe)
             if reg.addr == IRQ_STATUS:
-                cleared = record.data & regmap.strobe_mask(record.strobe) & 0x7
+                cleared = record.data & regmap.strobe_mask(record.strobe) & regmap.IRQ_BITS
                 if record.window is not None and cleared & run.raised.get(record.window, 0):
                     run.uncertain |= cleared & run.raised[record.window]
                 else:

@@ -64,7 +64,8 @@ class RandomSource:
 
 
 class ClipBursts:
-    """Forces ADC words to a rail in short bursts on random pairs."""
+    """Forces ADC words to a rail in short bursts on random pairs, and in bursts
+    that a test places on given words."""
 
     def __init__(self, seed, rate=1 / 400, length=(1, 6)):
         self.rng = random.Random(seed)
@@ -73,10 +74,20 @@ class ClipBursts:
         self.left = [0] * 4
         self.rail = [ADC_MAX] * 4
         self.count = 0
+        self.placed = {}
 
-    def apply(self, words):
+    def place(self, word, pair, length, rail=ADC_MAX):
+        for index in range(word, word + length):
+            self.placed[(index, pair)] = rail
+
+    def apply(self, words, index=None):
         words = list(words)
         for pair in range(4):
+            rail = self.placed.pop((index, pair), None)
+            if rail is not None:
+                words[pair] = rail
+                self.count += 1
+                continue
             if self.left[pair] == 0 and self.rng.random() < self.rate:
                 self.left[pair] = self.rng.randint(*self.length)
                 self.rail[pair] = self.rng.choice((ADC_MIN, ADC_MAX))

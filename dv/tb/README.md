@@ -37,15 +37,38 @@ The specification leaves a few timings open. The bench uses the readings below.
 | Interrupt events | A W1C in the window of an event of the same bit leaves that bit unchecked until the next W1C |
 | Status reads in reset | STATUS reads 0, the others read the model's reset values |
 | `pready_o` | Low in every cycle of `rst_n` low, at least one wait state for a setup phase sampled at the first edge after release |
+| Coefficient window | The first access cycle is cycle A of the request. The model gives PSLVERR, the completion cycle and the read word |
+| Window access in datapath reset | PSLVERR and read data 0, with no wait state once the reset has settled |
+| Window access before the first strobe | `DP_READY` is not predicted there, so a read is unchecked and a write must end with PSLVERR |
+
+## Channel options
+
+The closed-loop tests build their channel from `lorchan` with a few options on
+top of the Category 5e link. `pair_delay` delays the far-end signal of each
+pair by a number of symbols, `reflections` places connectors at given
+distances, `quiet()` silences the partner and lets our echo drift over a span
+of words, and `partner.force_levels()` picks the partner's PAM-16 levels.
+`dv/tests/test_channel_options.py` checks each option against a direct
+computation on the plant.
 
 ## Tests
 
 | Test | Size | Content | Wall time |
 | --- | --- | --- | --- |
-| `test_scoreboard_self_check` | reduced | Word 45 is changed for the model only, the mismatch must show in window 58 | 1 s |
+| `test_scoreboard_self_check` | reduced | Word 45 is changed for the model only, the mismatch must show in window 60 | 1 s |
 | `test_registers` | reduced | Reset values, RW fields with strobes, walking ones, W1C, PSLVERR, interrupts, reset with first-cycle accesses | 10 to 30 s |
 | `test_resets` | reduced | Hardware and soft resets in mid-traffic and in every state, first-cycle accesses, word 0 after every reset | 15 to 45 s |
 | `test_random_closed_loop[1-4]` | reduced | 4,000 windows on a 1 to 10 m channel with random skew, map, polarity, clip bursts, impulses and low-power requests | 50 to 150 s |
+| `test_pair_skew_startup` | reduced | Pair 1 two and a half symbols behind the reference pair, pairs 2 and 3 by a half and one and a half, deskewed by `SKEW`. Short start-up and 1,200 data windows in data mode on every pair | 92 s |
+| `test_quiet_after_drift` | reduced | Quiet with a silent partner while our echo drifts by 3 %, then refresh with the MSE alarm armed at four times the settled MSE. No retrain, restart or alarm | 96 s |
+| `test_modulo_wrap` | reduced | 400 partner symbols of +15 and -15 in data mode, soft values beyond the modulo boundary on every pair | 80 s |
+| `test_link_after_full_startup[...]` (slow) | reduced | The three cases above on 1 m after a start-up of about 72,000 windows, where 99 % of the data decisions (and of the +15 and -15 symbols) must match the partner, every lane must carry the same partner symbol, and the drift must raise the MSE by half and the cancellers bring it back | not run |
+| `test_startup_restart` | reduced | A failed export check restarts from AGC. `RESTARTS`, the RESTART interrupt, PGA, phase and gain reset values and sampled taps of every block read 0 after the clear round | 56 s |
+| `test_interrupts` | reduced | Every `IRQ_STATUS` source raised and cleared, and a CLIP event in the cycle of its W1C | 12 s |
+| `test_coefficient_window` | reduced | Writes meeting updates, in a clip freeze, to a frozen group and in quiet, refused taps, addresses outside the blocks, every tap read, access phases within 17 and 18 cycles | 57 s |
+| `test_clip_freeze` | reduced | A clip burst in round phase 2 on pair 1 in the DFE phase. No tap of the pair moves while it is frozen and every tap moves in the round after | 28 s |
+| `test_diag_reflections` | reduced | Connectors at 2.5 m (head bank) and 7 m (tail bank), two searches after 5,000 echo windows checked against the channel's placed reflections | 66 s |
+| `test_diag_reflections_full` (slow) | full | The same with connectors at 10 m and 60 m of a 100 m link | not run |
 | `test_full_100m_30k` (slow) | full | The first 30,000 windows on the 100 m channel | 7 to 17 min |
 | `test_full_10m_startup` (slow) | full | Reset to data mode on the 10 m channel with short phases | about 6 min |
 
