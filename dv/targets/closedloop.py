@@ -13,6 +13,7 @@ from lorchan import Channel  # noqa: E402
 from lorfloat import FloatModel  # noqa: E402
 from lormodel import Config, RefModel  # noqa: E402
 from lormodel import config as regs  # noqa: E402
+from lormodel.slots import FFE_MAIN  # noqa: E402
 
 PAIRS = 4
 AFE_LATENCY = 4
@@ -108,7 +109,7 @@ def run_link(model, kind, channel, windows, data_windows=None, progress=None):
         # The PCS answers export ready with the partner's data announcement
         if state == EXPORT and announce is None:
             skew = model.cfg.settings().skew
-            announce = channel.partner.announce(model.export_dfe(), skew)
+            announce = channel.partner.announce(model.export_dfe(), skew, main_tap=FFE_MAIN)
             link.announce = announce
         if progress and T % progress == progress - 1:
             print(f"  window {T + 1}: state {STATE_NAMES[state]}, "
@@ -158,7 +159,7 @@ def symbol_errors(link, channel, count, skip=24):
     """Data-mode symbol error rate per pair against the partner's levels.
 
     Index n is compared with the partner symbol whose main cursor fell in ADC
-    word n - 2. The best of the offsets -2 .. 2 is taken, so a receiver that
+    word n - FFE_MAIN. The best of the offsets -2 .. 2 is taken, so a receiver that
     settled one symbol off is still scored, and the offset is returned too.
     """
     rates, offsets = [], []
@@ -169,7 +170,7 @@ def symbol_errors(link, channel, count, skip=24):
             rates.append(1.0)
             offsets.append(None)
             continue
-        symbols = np.array([channel.cursor_symbol(n - 2, pair) for n in index])
+        symbols = np.array([channel.cursor_symbol(n - FFE_MAIN, pair) for n in index])
         best = (2.0, None)
         for offset in range(-2, 3):
             sent = channel.partner.levels[pair, symbols + offset]
@@ -180,5 +181,13 @@ def symbol_errors(link, channel, count, skip=24):
     return np.array(rates), offsets
 
 
-def new_channel(length_m, seed, ppm=0.0, skew_percent=1.5):
+HALF_SKEW = (0.0, 0.5, 0.5, 0.5)
+
+
+def new_channel(length_m, seed, ppm=0.0, skew_percent=1.5, half_skew=False):
+    """Channel with the given pair spread, or with the other pairs exactly half
+    a symbol behind pair 0 (no spread) when `half_skew` is set."""
+    if half_skew:
+        return Channel(length_m=length_m, seed=seed, ppm=ppm, skew_percent=0.0,
+                       pair_delay=HALF_SKEW)
     return Channel(length_m=length_m, seed=seed, ppm=ppm, skew_percent=skew_percent)

@@ -14,10 +14,11 @@ SCORED = 4_000
 MAX_SYMBOL_ERRORS = 0.05
 
 
-def measure(ppm, length, seed, writes, settle, span, kind, skew_percent):
+def measure(ppm, length, seed, writes, settle, span, kind, skew_percent, half_skew):
     cfg = loop.make_config(loop.parse_writes(writes))
     model = loop.make_model(kind, cfg)
-    channel = loop.new_channel(length, seed, ppm=ppm, skew_percent=skew_percent)
+    channel = loop.new_channel(length, seed, ppm=ppm, skew_percent=skew_percent,
+                               half_skew=half_skew)
     link = loop.run_link(model, kind, channel, 600_000, data_windows=settle + span)
     if loop.DATA not in link.entered:
         return None
@@ -41,13 +42,16 @@ def main():
     parser.add_argument("--span", type=int, default=40_000, help="windows measured")
     parser.add_argument("--kind", choices=("fixed", "float"), default="fixed")
     parser.add_argument("--skew-percent", type=float, default=1.5, help="pair length spread")
+    parser.add_argument("--half-skew", action="store_true",
+                        help="other pairs half a symbol behind pair 0, no spread")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
     offsets = (100.0, -100.0)
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(measure, ppm, args.length, args.seed, args.writes,
-                               args.settle, args.span, args.kind, args.skew_percent)
+                               args.settle, args.span, args.kind, args.skew_percent,
+                               args.half_skew)
                    for ppm in offsets]
         results = [future.result() for future in futures]
 

@@ -15,10 +15,10 @@ SCORED = 4_000
 MAX_SYMBOL_ERRORS = 0.05
 
 
-def measure(kind, length, seed, writes, settle, span, skew_percent):
+def measure(kind, length, seed, writes, settle, span, skew_percent, half_skew):
     cfg = loop.make_config(loop.parse_writes(writes))
     model = loop.make_model(kind, cfg)
-    channel = loop.new_channel(length, seed, skew_percent=skew_percent)
+    channel = loop.new_channel(length, seed, skew_percent=skew_percent, half_skew=half_skew)
     link = loop.run_link(model, kind, channel, 600_000, data_windows=settle + span + 16)
     if loop.DATA not in link.entered:
         return None
@@ -34,34 +34,39 @@ def pooled(snr):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", default="1", help="channel seeds, comma separated")
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--lengths", default=",".join(map(str, LENGTHS)))
     parser.add_argument("--settle", type=int, default=20_000, help="data windows before measuring")
     parser.add_argument("--span", type=int, default=20_000, help="indices measured")
     parser.add_argument("--skew-percent", type=float, default=1.5, help="pair length spread")
+    parser.add_argument("--half-skew", action="store_true",
+                        help="other pairs half a symbol behind pair 0, no spread")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
     lengths = [float(text) for text in args.lengths.split(",")]
-    jobs = [(kind, length) for length in lengths for kind in ("fixed", "float")]
+    seeds = [int(text) for text in args.seeds.split(",")]
+    runs = [(length, seed) for length in lengths for seed in seeds]
+    jobs = [(kind, length, seed) for length, seed in runs for kind in ("fixed", "float")]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {job: pool.submit(measure, job[0], job[1], args.seed, args.writes,
-                                    args.settle, args.span, args.skew_percent) for job in jobs}
+        futures = {job: pool.submit(measure, *job, args.writes, args.settle, args.span,
+                                    args.skew_percent, args.half_skew) for job in jobs}
         results = {job: future.result() for job, future in futures.items()}
 
     failed = False
-    print(f"{'length':>7} {'bit-exact dB':>13} {'float dB':>9} {'loss dB':>8}  per pair (bit-exact / float)")
-    for length in lengths:
-        fixed, real = results[("fixed", length)], results[("float", length)]
+    print(f"{'length':>7} {'seed':>5} {'bit-exact dB':>13} {'float dB':>9} {'loss dB':>8}"
+          "  per pair (bit-exact / float)")
+    for length, seed in runs:
+        fixed, real = results[("fixed", length, seed)], results[("float", length, seed)]
         if fixed is None or real is None:
-            print(f"{length:>6.0f}m  no data mode reached")
+            print(f"{length:>6.0f}m {seed:>5}  no data mode reached")
             failed = True
             continue
         fixed_db, real_db = pooled(fixed[0]), pooled(real[0])
         loss = real_db - fixed_db
         pairs = " ".join(f"{a:.2f}/{b:.2f}" for a, b in zip(fixed[0], real[0]))
-        print(f"{length:>6.0f}m {fixed_db:>13.2f} {real_db:>9.2f} {loss:>8.2f}  {pairs}")
+        print(f"{length:>6.0f}m {seed:>5} {fixed_db:>13.2f} {real_db:>9.2f} {loss:>8.2f}  {pairs}")
         if not np.isfinite(loss) or abs(loss) > BUDGET_DB:
             failed = True
         worst = max(fixed[1].max(), real[1].max())

@@ -19,6 +19,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--skew-percent", type=float, default=1.5, help="pair length spread")
+    parser.add_argument("--half-skew", action="store_true",
+                        help="other pairs half a symbol behind pair 0, no spread")
     parser.add_argument("--kind", choices=("fixed", "float"), default="fixed")
     parser.add_argument("--data", type=int, default=SCORED + 200,
                         help="data windows to run after the switch")
@@ -26,7 +28,8 @@ def main():
 
     cfg = loop.make_config(loop.parse_writes(args.writes))
     model = loop.make_model(args.kind, cfg)
-    channel = loop.new_channel(100, args.seed, skew_percent=args.skew_percent)
+    channel = loop.new_channel(100, args.seed, skew_percent=args.skew_percent,
+                               half_skew=args.half_skew)
     link = loop.run_link(model, args.kind, channel, LIMIT + 1 + args.data,
                          data_windows=args.data, progress=50_000)
 
