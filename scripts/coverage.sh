@@ -1,30 +1,45 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/ from the unit benches and reduced top-level tests
-set -u
+set -u -f
 
 cd "$(dirname "$0")/.."
 out=$(realpath -m "${1:-build/coverage}")
 shift $(($# > 0 ? 1 : 0))
-selection=("$@")
-if [ ${#selection[@]} -eq 0 ]; then
-    selection=(dv/unit dv/tests)
+
+# Each further argument is a group of pytest arguments with its own process
+# and build folder, for example 'dv/tests -k "not random_closed_loop"'
+groups=("$@")
+if [ ${#groups[@]} -eq 0 ]; then
+    groups=(dv/unit dv/tests)
 fi
 python=${PYTHON:-python3}
 
 # Coverage builds get their own build tree because the extra Verilator options
 # would otherwise force a full rebuild of the plain test builds.
-rm -rf "$out/data" "$out/report"
-mkdir -p "$out/data" "$out/report"
-export LOR_BUILD="$out/sim"
+rm -rf "$out/data" "$out/report" "$out/logs"
+mkdir -p "$out/data" "$out/report" "$out/logs"
 export LOR_COVERAGE_DATA="$out/data"
-export LOR_COVERAGE_JOBS=2
+export LOR_BUILD_JOBS=${LOR_BUILD_JOBS:-2}
 export PYTHONPATH="$PWD/dv/coverage${PYTHONPATH:+:$PYTHONPATH}"
 
 # Simulate
 start=$(date +%s)
-"$python" -m pytest -q -p no:cacheprovider -p coverage_hook -m "not slow" \
-    "${selection[@]}" 2>&1 | tee "$out/pytest.log"
-tests=${PIPESTATUS[0]}
+pids=()
+for index in "${!groups[@]}"; do
+    eval "arguments=(${groups[$index]})"
+    LOR_BUILD="$out/sim/group$index" \
+        "$python" -m pytest -q -p no:cacheprovider -p coverage_hook -m "not slow" "${arguments[@]}" \
+        > "$out/logs/group$index.log" 2>&1 &
+    pids+=($!)
+done
+tests=0
+for index in "${!groups[@]}"; do
+    status=0
+    wait "${pids[$index]}" || status=$?
+    cat "$out/logs/group$index.log"
+    echo "coverage: group ${groups[$index]} ended with pytest status $status after $(($(date +%s) - start)) s"
+    [ "$status" -eq 0 ] || tests=$status
+done
 wall=$(($(date +%s) - start))
 
 # Merge and report
@@ -33,7 +48,7 @@ wall=$(($(date +%s) - start))
 report=${PIPESTATUS[0]}
 
 if [ "$tests" -ne 0 ]; then
-    echo "coverage: pytest exited with $tests, see $out/pytest.log"
+    echo "coverage: a test group failed, see $out/logs"
 fi
 if [ "$tests" -ne 0 ] || [ "$report" -ne 0 ]; then
     exit 1

@@ -10,8 +10,12 @@ export SDC_FILE = $(LOR_REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 0
+# Hierarchy is kept at the unit boundaries only, so the area report is per
+# unit while the Booth and lane instances inside a unit are mapped together.
+# The slang front end names each instance's module after its path.
+LOR_UNITS = afe_if rxfront ec next ffe slicer lms ted seq mon csr
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES = $(foreach unit,$(LOR_UNITS),lor_$(unit)$$lor_top.u_$(unit))
 
 export CORNER = WC
 export CORNERS = WC BC

@@ -30,6 +30,7 @@ OPERATORS = [
 UNIT_TESTS = {
     "lor_ec": "dv/unit/ec",
     "lor_canc": "dv/unit/ec",
+    "lor_next": "dv/unit/ec",
     "lor_lms": "dv/unit/lms",
     "lor_slicer": "dv/unit/slicer",
     "lor_slc": "dv/unit/slicer",
@@ -38,6 +39,11 @@ UNIT_TESTS = {
     "lor_seq": "dv/unit/csr/test_seq.py",
     "lor_ted": "dv/unit/csr/test_ted.py",
     "lor_mon": "dv/unit/csr/test_mon.py",
+    "lor_afe": "dv/unit/front",
+    "lor_rxf": "dv/unit/front",
+    "lor_rxfront": "dv/unit/front",
+    "lor_ffe": "dv/unit/ffe",
+    "lor_booth_lanes": "dv/unit/ffe",
 }
 TOP_TEST = "dv/tests"
 

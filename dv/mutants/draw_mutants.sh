@@ -16,7 +16,9 @@ table=dv/mutants/mutants.tsv
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
+# The shared package, the top, the synchronizer wrapper and generated tables are not drawn
 units=$(grep -v '^[+/-]' rtl/lor_full.f | grep -v -e lor_pkg -e lor_top -e lor_rst_sync)
+units=$(for file in $units; do head -n 1 "$file" | grep -q '^// Generated' || echo "$file"; done)
 python3 dv/mutants/candidates.py $units > "$work/all.tsv"
 
 if [ ! -f "$table" ]; then
@@ -27,7 +29,9 @@ fi
 grep -v -F -f <(awk -F'\t' '{print $1"\t"$2"\t"}' "$work/taken") "$work/all.tsv" > "$work/free" || true
 
 random_source() { yes "$seed"; }
-next=$(( $(grep -c '^M' "$table" || true) + 1 ))
+# New ids continue after the highest one in the table
+last=$({ grep -o '^M[0-9]*' "$table" || true; } | tr -d M | sort -n | tail -n 1)
+next=$(( 10#${last:-0} + 1 ))
 for class in control datapath; do
   count=$control
   [ "$class" = datapath ] && count=$datapath
@@ -38,4 +42,4 @@ for class in control datapath; do
     next=$(( next + 1 ))
   done < "$work/$class"
 done
-echo "table: $(( next - 1 )) rows in $table"
+echo "table: $(grep -c '^M' "$table") rows in $table"

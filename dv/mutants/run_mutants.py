@@ -1,15 +1,17 @@
 """Apply each mutant of mutants.tsv to a copy of the RTL and run its test.
 
 These are deliberate test bugs. Each one is written into a copy of rtl/ under
-the build folder, never into the product. A mutant is killed when its test
-fails on the copy. A copy that does not build, or a run that hits the
-wall-clock limit, is reported as such and is not a kill.
+the build folder, never into the product. A mutant is killed when a cocotb test
+fails on the copy (assertion, scoreboard mismatch or the bench's cycle
+watchdog). A copy that does not build, or a run that hits the wall-clock limit,
+is reported as such and is not a kill.
 """
 
 import argparse
 import csv
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -34,8 +36,8 @@ def load_waivers():
     return {row["id"]: row["reason"] for row in rows}
 
 
-def load_rows(ids, units, test_prefix=None):
-    with open(TABLE, newline="") as handle:
+def load_rows(ids, units, test_prefix=None, table=TABLE):
+    with open(table, newline="") as handle:
         lines = [line for line in handle if not line.startswith("#")]
     # The old and new texts are raw SystemVerilog, so no field is ever quoted
     rows = list(csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE))
@@ -44,8 +46,22 @@ def load_rows(ids, units, test_prefix=None):
     if units:
         rows = [r for r in rows if any(Path(r["file"]).stem.startswith(u) for u in units)]
     if test_prefix:
-        rows = [r for r in rows if r["test"].startswith(test_prefix)]
+        rows = [r for r in rows
+                if any(t.startswith(test_prefix) for t in split_test(r["test"])[1])]
     return rows
+
+
+def stale_rows(rows):
+    """Rows whose old text is not on their line of the current RTL."""
+    stale = []
+    for row in rows:
+        lines = (REPO / row["file"]).read_text().splitlines() if (REPO / row["file"]).is_file() else []
+        index = int(row["line"]) - 1
+        found = lines[index].strip() if 0 <= index < len(lines) else "(no such line)"
+        if row["old"] not in found:
+            stale.append(f"{row['id']} {row['file']}:{row['line']}\n"
+                         f"    expected: {row['old']}\n    found:    {found}")
+    return stale
 
 
 def make_copy(row, root):
@@ -55,31 +71,20 @@ def make_copy(row, root):
     # Benches may compile their own SystemVerilog wrappers from under LOR_SRC_ROOT
     shutil.copytree(REPO / "dv", root / "dv", ignore=shutil.ignore_patterns("__pycache__"))
     if row is None:
-        return True
+        return
     target = root / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        # An edit above the line moves it; the line is only gone when its text
-        # no longer appears exactly once
-        matches = [i for i, text in enumerate(lines) if row["old"] in text]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    return True
 
 
-def builds(root):
-    for filelist in ("lor_full.f", "lor_reduced.f"):
-        result = subprocess.run(
-            ["verilator", "--lint-only", "-Wno-fatal", "--top-module", "lor_top",
-             "-f", f"rtl/{filelist}"],
-            cwd=root, capture_output=True, text=True)
-        if result.returncode != 0:
-            return False
-    return True
+def split_test(test):
+    """NAME=VALUE words of a test field set the environment of its run."""
+    words = shlex.split(test)
+    settings = dict(word.split("=", 1) for word in words if re.match(r"^[A-Z_][A-Z0-9_]*=", word))
+    targets = [word for word in words if not re.match(r"^[A-Z_][A-Z0-9_]*=", word)]
+    return settings, targets
 
 
 def failed_cases(root):
@@ -110,9 +115,10 @@ def unbuilt(root):
 
 
 def run_test(test, root, timeout):
-    env = dict(os.environ, LOR_SRC_ROOT=str(root), LOR_BUILD=str(root / "sim"))
+    settings, targets = split_test(test)
+    env = dict(os.environ, LOR_SRC_ROOT=str(root), LOR_BUILD=str(root / "sim"), **settings)
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-               "-m", "not slow", "--tb=short", test]
+               "-m", "not slow", "--tb=short", *targets]
 
     # The simulator is a grandchild that holds the pipes open, so the whole
     # session is killed on a time-out
@@ -136,13 +142,16 @@ def run_test(test, root, timeout):
     if process.returncode != 1:
         return f"pytest error {process.returncode}", []
 
-    # A failing cocotb test is a kill. Without one, a simulator folder that
-    # holds no executable means the bench could not build the copy.
+    # Only a failing cocotb test is a kill. Without one, a simulator folder
+    # that holds no executable means the bench could not build the copy, and
+    # anything else (a crash, no results file) is an error of the run.
     cases = failed_cases(root)
-    if not cases and unbuilt(root):
+    if cases:
+        return "killed", cases
+    if unbuilt(root):
         return "no build", []
-    return "killed", cases or [line[7:] for line in log.splitlines()
-                               if line.startswith("FAILED ")]
+    return "no cocotb failure", [line[7:] for line in log.splitlines()
+                                 if line.startswith("FAILED ")]
 
 
 def run_baseline(test, build, timeout):
@@ -155,52 +164,76 @@ def run_baseline(test, build, timeout):
 def run_row(row, build, timeout):
     root = build / row["id"]
     start = time.time()
-    cases = []
-    if not make_copy(row, root):
-        outcome = "line gone"
-    elif not builds(root):
-        outcome = "no build"
-    else:
-        outcome, cases = run_test(row["test"], root, timeout)
+    make_copy(row, root)
+    outcome, cases = run_test(row["test"], root, timeout)
     return outcome, cases, time.time() - start
+
+
+def is_top(row):
+    return any(target.startswith("dv/tests") for target in split_test(row["test"])[1])
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(REPO / "build" / "mutants"))
+    parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--test-prefix", help="only rows whose test path starts with this")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="wall-clock limit of one run in seconds")
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--no-baseline", action="store_true",
-                        help="skip the clean run of each test before its mutants")
+    parser.add_argument("--baseline", choices=("all", "settings", "none"), default="all",
+                        help="clean run of every test first, only of the tests whose field "
+                             "sets the environment, or none")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
-    rows = load_rows(args.ids, args.units, args.test_prefix)
+    rows = load_rows(args.ids, args.units, args.test_prefix, args.table)
     if not rows:
         print("mutants: no rows selected")
         return 1
     jobs = max(1, args.jobs)
+    if not (args.ids or args.units or args.test_prefix):
+        control = sum(1 for row in rows if row["class"] == "control")
+        if len(rows) != 30 or control != 15:
+            print(f"mutants: the table holds {len(rows)} rows, {control} in control logic, "
+                  "where 30 and 15 are required", file=sys.stderr)
+            return 2
+
+    # A row is applied at its line only. Rows whose line moved are fixed in
+    # the table, never searched for, so a stale row stops the run here.
+    stale = stale_rows(rows)
+    if stale:
+        print("mutants: the old text is not on the row's line, update the table:", file=sys.stderr)
+        for entry in stale:
+            print(f"  {entry}", file=sys.stderr)
+        return 2
 
     # Clean runs first. A test that fails without a mutant cannot kill one.
+    # The plain tests have just passed in make test when CI calls this, so
+    # only the shortened runs with their own settings need one there.
     broken = {}
-    if not args.no_baseline:
-        tests = sorted({row["test"] for row in rows})
-        with ThreadPoolExecutor(max_workers=jobs) as pool:
-            futures = {pool.submit(run_baseline, t, build, args.timeout): t for t in tests}
-            for future in as_completed(futures):
-                test, outcome = futures[future], future.result()
-                print(f"baseline\t{test}\t{'passes' if outcome == 'survived' else outcome}",
-                      flush=True)
-                if outcome != "survived":
-                    broken[test] = outcome
+    tests = sorted({row["test"] for row in rows})
+    if args.baseline == "settings":
+        tests = [test for test in tests if split_test(test)[0]]
+    elif args.baseline == "none":
+        tests = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_baseline, t, build, args.timeout): t for t in tests}
+        for future in as_completed(futures):
+            test, outcome = futures[future], future.result()
+            print(f"baseline\t{test}\t{'passes' if outcome == 'survived' else outcome}",
+                  flush=True)
+            if outcome != "survived":
+                broken[test] = outcome
 
+    # Top-level rows take longest, so they start first
     outcome = {}
+    ordered = sorted(rows, key=lambda row: not is_top(row))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_row, row, build, args.timeout): row
-                   for row in rows if row["test"] not in broken}
+                   for row in ordered if row["test"] not in broken}
         for row in rows:
             if row["test"] in broken:
                 outcome[row["id"]] = "baseline fails"

@@ -1,0 +1,103 @@
+"""Worst setup slack per unit and the worst paths from the OpenSTA run on lor_top."""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+
+def unit_of(pin):
+    """The instance of lor_top that holds a pin, or the top for ports and glue."""
+    head, _, rest = pin.partition("/")
+    return head if rest and head.startswith("u_") else "lor_top"
+
+
+def read_paths(text):
+    """Start point, end point and slack of every path in the full report."""
+    paths = []
+    start = end = None
+    for line in text.splitlines():
+        found = re.match(r"^Startpoint: (\S+)", line)
+        if found:
+            start = found.group(1)
+            continue
+        found = re.match(r"^Endpoint: (\S+)", line)
+        if found:
+            end = found.group(1)
+            continue
+        found = re.match(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", line)
+        if found and start and end:
+            paths.append((start, end, float(found.group(1))))
+            start = end = None
+    return paths
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("report", type=Path, help="OpenSTA log")
+    parser.add_argument("endpoints", type=Path, help="endpoint and slack per line")
+    args = parser.parse_args()
+    errors = []
+
+    # Sections that must be there
+    text = args.report.read_text() if args.report.is_file() else ""
+    reset_text, marker, data_text = text.partition("== data paths ==")
+    worst = re.search(r"^worst slack max (-?[0-9.]+)", data_text, re.MULTILINE)
+    tns = re.search(r"^tns max (-?[0-9.]+)", data_text, re.MULTILINE)
+    paths = read_paths(data_text)
+    reset_paths = read_paths(reset_text)
+    if not marker:
+        errors.append("no data path section")
+    if not worst:
+        errors.append("no worst slack line")
+    if not tns:
+        errors.append("no total negative slack line")
+    if not paths:
+        errors.append("no timing path")
+    for line in text.splitlines():
+        if re.match(r"^(Error|\[ERROR)", line):
+            errors.append(line.strip())
+        elif re.search(r"Warning: .*(unconstrained|no clock|not found|unknown)", line):
+            errors.append(line.strip())
+
+    # Endpoint slacks per unit
+    per_unit = defaultdict(lambda: [float("inf"), 0, 0])
+    lines = args.endpoints.read_text().splitlines() if args.endpoints.is_file() else []
+    for line in lines:
+        name, _, value = line.rpartition(" ")
+        if not name or value in ("", "INF", "inf"):
+            continue
+        slack = float(value)
+        entry = per_unit[unit_of(name)]
+        entry[0] = min(entry[0], slack)
+        entry[1] += 1
+        entry[2] += slack < 0
+    if not per_unit:
+        errors.append("no timed endpoint")
+
+    print(f"{'unit':<14} {'worst slack ps':>15} {'endpoints':>10} {'failing':>8}")
+    for unit in sorted(per_unit, key=lambda u: per_unit[u][0]):
+        low, count, failing = per_unit[unit]
+        print(f"{unit:<14} {low:>15.1f} {count:>10} {failing:>8}")
+    print()
+    print(f"{'slack ps':>9}  {'from':<10} {'to':<10} path")
+    for start, end, slack in reset_paths:
+        print(f"{slack:>9.1f}  {unit_of(start):<10} {unit_of(end):<10} {start} -> {end} "
+              "(reset net not buffered)")
+    for start, end, slack in paths:
+        print(f"{slack:>9.1f}  {unit_of(start):<10} {unit_of(end):<10} {start} -> {end}")
+    print()
+    if worst and tns:
+        value = float(worst.group(1))
+        print(f"worst setup slack {value:.1f} ps, total negative slack "
+              f"{float(tns.group(1)):.1f} ps: {'met' if value >= 0 else 'missed'}")
+        if value < 0:
+            errors.append("setup timing is not met")
+    for error in errors:
+        print(f"timing: {error}", file=sys.stderr)
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
