@@ -5,10 +5,11 @@ import pytest
 
 from lormodel import RefModel
 from lormodel.lms import GUARD
-from lormodel.model import TAIL_SHIFT
 from model_drive import short_config
 
 HEAD_TAPS = 8
+# Tail stated LSB is 2^2 EST per TX LSB
+TAIL_SHIFT = 2
 EST_PER_ADC = 1 << 15
 WORD = 256
 WINDOWS = 8000
@@ -27,8 +28,8 @@ def step_fraction(tap, mu, gain_register):
 
     The error reaches the engine in soft units (8 per ADC LSB at unity gain)
     scaled by the digital gain, and the step is normalized by the gain
-    exponent, so the fraction is 8 (g / 256) t^2 LSB / 2^(mu + x) with the
-    tap LSB in ADC LSB per TX LSB and one guard-bit register step.
+    exponent, so the fraction is 8 (g / 256) t^2 LSB / 2^(8 + mu + x) with
+    the stated tap LSB in ADC LSB per TX LSB and 8 guard bits.
     """
     exponent = gain_register.bit_length() - 1 - 8
     lsb = 1.0 / EST_PER_ADC * (1 if tap < HEAD_TAPS else 1 << TAIL_SHIFT)
