@@ -84,10 +84,6 @@ def test_clip_freeze():
     run_top("top_window", "lor_reduced.f", "top_reduced", testcase="clip_freeze")
 
 
-# The search finds both reflections at the right tap and the design matches
-# the model, but the tail reflection's amplitude reads about a quarter of the
-# channel's, so the check against the channel fails (README known issues)
-@pytest.mark.xfail(strict=True, reason="tail reflection amplitude below half the channel value")
 def test_diag_reflections():
     run_top("top_diag", "lor_reduced.f", "top_reduced", testcase="diag_reflections")
 

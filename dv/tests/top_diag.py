@@ -14,8 +14,10 @@ HEAD_LSB_PER_UNIT = ADC_SCALE / 512 * 2 ** 15
 # In the echo phase the far-end signal is gradient noise on every echo tap, so we
 # accept a reading within a factor of two of the placed reflection
 AMPLITUDE_FACTOR = 2.0
-# Echo steps that let the canceller reach the reflections within the echo phase
-ECHO_STEPS = {"GROUP_EC_HEAD": 0x0200_0D06, "GROUP_EC_TAIL": 0x0200_110A}
+# Echo steps that let the canceller reach the reflections within the echo
+# phase. The tail shifts are two above the head, because a tail register LSB
+# is 2^2 head LSB, so both banks move at one rate per EST
+ECHO_STEPS = {"GROUP_EC_HEAD": 0x0200_0D06, "GROUP_EC_TAIL": 0x0200_0F08}
 SEARCH_LIMIT = 200
 
 
