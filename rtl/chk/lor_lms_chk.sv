@@ -48,9 +48,20 @@ module lor_lms_chk
 `ifndef FORMAL
   // Assertions are disabled through a copy of the reset, because Verilator
   // reports rst_ni as a synchronous net when disable iff names it directly.
+  // They also wait for the first reset, because the state holds random values
+  // before it.
+  bit   reset_seen;
   logic in_reset;
 
-  assign in_reset = !rst_ni;
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign in_reset = !rst_ni || !reset_seen;
 `endif
 
   localparam int unsigned RoundLen = SlotsPerSym * SymsPerRound;
