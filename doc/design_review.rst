@@ -37,7 +37,8 @@ repository yet.
        frozen DFE taps and the unreduced decisions, and the timing and gain
        loops use those.
      - Slicer unit bench (rebuild against a precoder model). The jitter
-       target on the model runs but is missed (README known issues)
+       target on the model is not measured, because no 100 m start-up holds
+       data mode yet (README known issues)
    * - DR-3
      - A 12-bit tail tap within 25 LSB of its optimum gets an update that
        rounds to zero at the coefficient LSB, so the taps stall and the tail
@@ -47,8 +48,8 @@ repository yet.
      - Every adapted register holds 8 guard bits below its stated width,
        the lanes read the stated bits, and the leak rounds toward zero and
        stops while its group is frozen.
-     - LMS unit bench (update and leak rounding). The SNR target on the
-       model runs but is missed (README known issues)
+     - LMS unit bench (update and leak rounding, gain normalization). The
+       SNR target on the model runs but is missed (README known issues)
    * - DR-4
      - Pair D leads pair A by 12 symbols. A single switch instant slices 12
        PAM-16 symbols of one pair as PAM-2, and an erasure marked at one
@@ -75,8 +76,9 @@ repository yet.
      - Every group keeps adapting decision-directed after its start. The
        specification budgets each phase, 328,256 symbols in all.
      - Start-up target on the model (``make targets``), which reaches the
-       data state in time but is missed because the link does not work
-       (README known issues)
+       data state in time but is missed because the 100 m link does not
+       converge (README known issues). The 1 m closed-loop link check
+       (``dv/targets/test_link.py``) holds data mode
    * - DR-7
      - A full-size closed-loop start-up in Verilator takes minutes and about
        twenty mutants each need a full top-level rebuild, so CI overruns.
@@ -112,7 +114,11 @@ repository yet.
      - An APB write owns its slot's write-back whatever qualify, freeze or
        group state say, and a write that would straddle a shift moves to
        the next round.
-     - Not written yet (coefficient window not built, it answers PSLVERR)
+     - LMS unit bench (``window_collisions``, ``window_frozen_groups``,
+       ``window_unqualified``), the write-ownership assertions of the LMS
+       checker, the bounded readback proof and the top-level
+       ``test_coefficient_window``. Realignment is not built, so the
+       straddle rule is not covered
    * - DR-11
      - Data mode and then quiet. The far end is silent, the error is at its
        largest, the MSE alarm fires a retrain, and the timing and gain loops
@@ -121,7 +127,10 @@ repository yet.
      - In quiet qualify is low and the leak, both timing paths, the
        front-end loops and the monitor hold. A settle window follows
        refresh.
-     - Not written yet (quiet path built in the sequencer, no test)
+     - Top-level ``test_quiet_after_drift`` (bit-exact, with the echo
+       drifting during quiet). The slow ``quiet_after_drift_link`` case, which
+       also checks the re-convergence, has not been run yet. The alarm settle
+       rule has an assertion in the sequencer checker
    * - DR-12
      - rst_n rises and an APB write in the next two cycles completes while
        lor_csr is still in synchronized reset. After a soft reset a
@@ -141,8 +150,11 @@ repository yet.
      - Timing comes from one reference pair (``CTRL.REF_PAIR``) and only that
        pair's first precursor is pinned, so the other FFEs absorb the
        fractional skew.
-     - Not written yet (half-symbol skew run). The 100 m model runs show the
-       non-reference pairs still losing margin to a fractional offset
+     - Top-level ``test_pair_skew_startup`` (bit-exact) and
+       ``bound.py --half``. The slow ``pair_skew_link`` case has not been run
+       yet. The FFE main tap moved
+       to tap 4, so the other pairs have four precursor taps. A pair can still
+       lock to the neighbouring symbol alignment (README known issues)
    * - R2-2
      - Pair A is programmed for 12 symbols of skew. A backward wrap leaves
        its FIFO one entry over, nothing drains it, and a second backward wrap
@@ -159,4 +171,62 @@ repository yet.
      - Medium
      - The search covers both banks from a programmable first tap, with head
        and tail values on one scale. Stated in the specification.
-     - Not written yet (diagnostics not built)
+     - Top-level ``test_diag_reflections`` with reflections in the head and
+       the tail bank (reduced size), and the slow
+       ``test_diag_reflections_full`` at about 10 m and 60 m, which has not
+       been run yet
+
+Cases found while building the link and register work
+------------------------------------------------------
+
+The cases below were found by the target runs, the tests and synthesis while
+the changes of this landing were made. The changes themselves (main tap 4,
+first-precursor timing criterion, step normalization, restart clear through
+the update ports, the coefficient window) have not yet had an independent
+review of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - With the FFE main tap at tap 2, a pair sampled half a symbol late has
+       one free precursor tap and reaches about 27 dB at 1 m.
+     - High
+     - Main tap at tap 4, the tap before it pinned on the reference pair.
+     - ``bound.py --mains``, specification Link budget
+   * - L-2
+     - With the DFE running, Mueller-Muller settles where the first pre- and
+       postcursor are equal, 4 dB from the best phase at 30 m and with no
+       crossing at all at 100 m.
+     - High
+     - The detector correlates the previous error with the sign of the
+       current symbol and settles where the first precursor is
+       ``TARGET / 2048`` of the cursor.
+     - ``bound.py``, timing unit tests, top-level bit-exact runs
+   * - L-3
+     - The canceller step scales with the digital gain (about 0.16 at 1 m,
+       above 1 at 100 m), so at 1 m data mode is lost with the same registers.
+     - High
+     - Canceller shifts are offset by the leading-one position of the
+       pair's gain.
+     - LMS unit bench ``gain_normalization``, ``test_link.py``
+   * - L-4
+     - ``CTRL.REF_PAIR`` changes while the loop runs. The detector keeps the
+       previous error of the old pair and mixes two pairs in one term.
+     - Medium
+     - The previous error of every pair is kept.
+     - Timing unit tests
+   * - L-5
+     - The synchronized datapath reset is used as data in ``lor_csr``. Before
+       placement that net has 78,218 loads, so every configuration flop
+       fails setup by up to 11 ns.
+     - Medium
+     - A reset-done flag register gives ``DP_READY``, so the reset net drives
+       reset pins only.
+     - Top-level reset and register tests. Synthesis not re-run
