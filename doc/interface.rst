@@ -42,8 +42,12 @@ Ports
      - out
      - 10
      - Sampling phase, 1/1024 UI, applied to the word sampled four windows
-       later. A larger code samples later, and the AFE takes a wrap of the
-       code the short way round
+       later. A larger code samples later. In the slave role the AFE builds
+       the PHY clock from it and takes a wrap of the code the short way
+       round. In the master role word ``n`` is sampled ``code / 1024`` UI
+       after its own strobe on the transmit grid, so a wrap from 1023 to 0
+       samples two words at nearly the same instant and a wrap from 0 to
+       1023 leaves one symbol of the partner unsampled
    * - ``afe_role_master_o``
      - out
      - 1
@@ -65,11 +69,12 @@ Ports
      - out
      - 4
      - Erasure flag per logical lane, set on the placeholder of a symbol lost
-       in a backward wrap. Wraps are not built yet, so it is always 0
+       in a backward realignment (master role)
    * - ``pcs_rx_valid_o``
      - out
      - 1
-     - High in slot 0 of every window that carries a new output symbol
+     - High in slot 0 of every window that carries a new output symbol, and
+       in slot 1 when a second symbol follows after a backward realignment
    * - ``pcs_seq_state_o``
      - out
      - 4
@@ -330,15 +335,15 @@ its value while ``PSEL`` is low.
    * - 0x00C0
      - TED_CTRL
      - RW
-     - 3
+     - 0x0002_4003
      - [7:0] TARGET, [15:8] SLEW (windows per code step in the master role),
        [18:16] DEADBAND (codes)
    * - 0x00C4
      - TED_ACQUIRE
      - RW
-     - 0
+     - 4096
      - [15:0] windows inside the deadband before the master-role integrator
-       holds
+       holds, 0 never holds
    * - 0x00C8
      - MSE_THRESH_ECHO
      - RW

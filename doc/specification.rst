@@ -928,17 +928,124 @@ or be skipped at that point.
 Master role
 -----------
 
-In the master role the code steers only the ADC phase against the transmit
-grid. The loop then has a slew limit of one code per 64 windows and a deadband
-of 2 codes, and the integrator is held once the phase has been acquired. When
-the whole-symbol part of the phase changes, all sixteen cancellers shift their
-coefficients by one tap at the window whose ADC word first carries the new
-alignment. A backward wrap writes an erasure placeholder and a real symbol into
-a pair's deskew FIFO in one window, so the output side then sends the surplus
-symbol with a second ``pcs_rx_valid_o`` pulse in slot 1 of a later window and
-every FIFO returns to its programmed depth. Repeated wraps in the same
-direction therefore never overflow the one spare entry. These rules are not
-built yet (see the README's known issues).
+In the master role (``CTRL.ROLE_MASTER``, written only while the sequencer is
+idle) the link partner is loop-timed to us, so the code steers only the ADC
+sampling phase against our own transmit grid. Every code step then moves the
+sampled echo, so the code must not dither, and a change of the whole-symbol
+part moves every canceller by one tap. The loop equations of the Timing loop
+section still compute ``I`` and ``phi``, and an output follower sits between
+``phi`` and the AFE.
+
+Output follower
+~~~~~~~~~~~~~~~
+
+The follower holds a 14-bit position ``o`` (bits 13 to 10 whole symbols,
+bits 9 to 0 the code). With ``u = phi[27:14]`` and
+``d = (u - o) mod 2^14`` read as a signed 14-bit number, in every window ``T``
+in which the loop is enabled (the state has reached ``LOOP_START.TED``):
+
+* a step is allowed when at least ``max(TED_CTRL.SLEW, 1)`` windows have
+  passed since the previous step (``T - T_step >= SLEW``) and the hold
+  counter is 0;
+* an up step (``o + 1``) is taken when ``d > DEADBAND`` and a down step
+  (``o - 1``) when ``d < -DEADBAND``, both modulo 2^14;
+* a step that changes bits 13 to 10 of ``o`` is a *crossing*. It needs
+  ``|d| > DEADBAND + 16`` in place of ``|d| > DEADBAND``, which gives the
+  boundary a hysteresis of 33 codes plus twice the deadband, and it loads the
+  hold counter with 8. The hold counter counts down by one in every window.
+
+The step of window ``T`` is held from window ``T + 1``, and the phase code
+held in window ``T`` is ``o[9:0]``. A crossing whose new position is held in
+window ``C`` is a *realignment* with shift window ``S = C + 4``, the first
+window whose ADC word carries the new alignment. It is *forward* for an up
+step (the code wraps from 1023 to 0) and *backward* for a down step. Because
+the code holds for 8 windows after a crossing, at most one realignment is
+ever pending. ``o``, the slew timer and the hold counter reset to 0, are
+cleared by a start-up restart like ``phi``, and keep their values while the
+loop is disabled and in the slave role. The clear of a restart is not a
+crossing. In the slave role the code is ``phi[23:14]`` and there is no
+realignment.
+
+Acquisition
+~~~~~~~~~~~
+
+An acquisition counter counts the consecutive enabled windows with
+``|d| <= DEADBAND``, saturating at ``TED_ACQUIRE``, and clears on any other
+enabled window. When it reaches a nonzero ``TED_ACQUIRE``, ``STATUS.PHASE_ACQUIRED``
+sets and the integrator ``I`` holds its value, since the partner has no
+frequency offset to track. The proportional path keeps running. The bit
+clears only on a start-up restart, when the loop is disabled, and in the
+slave role, where it is always 0.
+
+Canceller shift
+~~~~~~~~~~~~~~~
+
+Every echo and NEXT canceller moves its coefficients by one tap at the edge
+that ends window ``S - 1``, so the lanes read the moved set from window ``S``
+on and the estimate of ADC word ``S`` already uses it. A forward realignment
+samples one symbol earlier against the transmit grid, so tap ``j`` takes the
+register of tap ``j - 1``. A backward realignment does the opposite. The
+register of a tap that crosses the head and tail boundary of an echo canceller
+is converted. Forward, tap 32 takes ``sat(c_31 >> 2, 20)`` and the canceller
+keeps the difference ``c_31 - (new c_32 << 2)`` (27 bits). Backward, tap 31
+takes ``c_32 << 2``, or ``sat((c_32 << 2) + k, 26)`` with the kept difference
+``k`` when the realignment restores. Taps 31 and 32 stand for the last head tap
+and the first tail tap, so the reduced size uses taps 7 and 8.
+
+The register that leaves the line (the last tap forward, tap 0 backward) is
+kept as the end guard of the canceller. The place that empties (tap 0
+forward, the last tap backward) takes the end guard when the realignment
+restores and 0 otherwise. A realignment *restores* when the previous one went
+the other way and no start-up restart came between them, so a crossing
+straight back returns every coefficient exactly. ``lor_ted`` sends the
+direction and the restore flag with the realignment.
+
+Adaptation around a realignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The effective qualify ``Q_p[T]`` of every pair is low in the 43 windows from
+``S - 2`` to ``S + 40``. This skips the updates whose write-back would land
+at or after the shift edge, the canceller updates whose error belongs to an
+ADC word of the old alignment, and every error whose FFE window or DFE
+history holds the duplicate, the gap or the zero below. A coefficient window
+write whose tap slot falls in window ``S - 2`` or ``S - 1`` is carried to
+the same slot of the next round, so it still owns a write-back (see
+:ref:`coef-window`). Reads are served as usual.
+
+Far-end path
+~~~~~~~~~~~~
+
+The word stream keeps one word per window, so index ``n`` always decides on
+ADC word ``n - 4``. A forward realignment samples words ``S - 1`` and ``S``
+at nearly the same instant, so index ``n_w = S + 4`` repeats the symbol of
+index ``n_w - 1``. A backward realignment skips one symbol of the partner
+between words ``S - 1`` and ``S``. In the FFE line the gap is closed behind
+the main tap: at the edge into window ``S + 10`` the positions up to ``M``
+advance by one as usual, position ``M + 1`` takes 0 and the positions from
+``M + 2`` on take the entry two places ahead, so the postcursor taps see the
+zero in the place of the skipped symbol. We do not insert the zero ahead of
+the main tap, because the main-tap position would then jump over a real word
+and lose its symbol without a placeholder.
+
+On the output side index ``n_w`` (held in window ``S + 13``) is not written
+into any deskew FIFO after a forward realignment, which makes a bubble of one
+symbol time on all four outputs at the same strobe. After a backward
+realignment every FIFO takes two entries at that edge: first an erasure
+placeholder (soft value 0, decision 0, erasure 1) and then index ``n_w``.
+
+Output reads
+~~~~~~~~~~~~
+
+Each FIFO holds ``d_p + 1`` entries after a window edge in steady state. The
+read at a window edge takes place when every FIFO holds at least ``d_p + 1``
+entries before it, and ``pcs_rx_valid_o`` is high in slot 0 of the window
+that follows a read. When every FIFO still holds at least ``d_p + 2``
+entries after a window edge with a read, a second read takes place at the
+edge that ends slot 0, and ``pcs_rx_valid_o`` is high again in slot 1 with the next
+symbol on every lane, held through slot 2. A bubble therefore costs one
+window without a read, and the surplus of a backward realignment leaves in
+slot 1 of the next window, so repeated backward realignments never overflow
+the one spare entry.
 
 Reduced size
 ------------

@@ -200,7 +200,8 @@ module lor_csr
       RegImpulse: return 32'h0000_0010;
       RegMseCtrl: return 32'd10;
       RegPairMap: return 32'h0000_00E4;
-      RegTedCtrl: return 32'h0000_0003;
+      RegTedCtrl: return 32'h0002_4003;
+      RegTedAcquire: return 32'h0000_1000;
       default: return '0;
     endcase
   endfunction

@@ -173,6 +173,21 @@ package lor_pkg;
   localparam int unsigned LatOut = 11;
   localparam int unsigned LatVisible = 2;
   localparam int unsigned LatAfeCode = 4;
+
+  // Master-role follower and realignment. Windows are counted from the
+  // window C that first holds the new code: the cancellers shift at the edge
+  // into C + RealignShiftDelay, the FFE line closes the gap at the edge into
+  // C + RealignFfeDelay and the output side treats the index held in
+  // C + RealignOutputDelay.
+  localparam int unsigned FollowW = PhaseAccW - PhaseCodeLsb;
+  localparam int unsigned CrossHysteresis = 16;
+  localparam int unsigned CrossHold = 8;
+  localparam int unsigned CrossHoldW = 4;
+  localparam int unsigned RealignShiftDelay = LatAfeCode;
+  localparam int unsigned RealignBlockBefore = 2;
+  localparam int unsigned RealignBlockAfter = 40;
+  localparam int unsigned RealignFfeDelay = RealignShiftDelay + LatFfeIn + FfeMainTap;
+  localparam int unsigned RealignOutputDelay = RealignShiftDelay + FfeMainTap + LatErr;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 
@@ -372,11 +387,13 @@ package lor_pkg;
     logic [31:0] rdata;
   } coef_rsp_t;
 
-  // Symbol-boundary crossing in the master role, high for the window in which
-  // the cancellers shift
+  // Realignment in the master role, held for the one window C whose phase
+  // code first carries the new whole-symbol part. The cancellers shift at the
+  // edge that ends window C + RealignShiftDelay - 1.
   typedef struct packed {
     logic valid;
     logic forward;
+    logic restore;
   } realign_t;
 
   // ---------------------------------------------------------------------------

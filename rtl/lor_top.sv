@@ -97,6 +97,8 @@ module lor_top
   logic seq_all_restart_q;
 
   logic [PhaseCodeW-1:0] ted_afe_phase_q;
+  realign_t ted_all_realign_q;
+  logic ted_csr_phase_acquired_q;
   logic [NumPairs-1:0][PgaW-1:0] rxf_afe_pga_q;
   logic [NumPairs-1:0][31:0] mon_csr_mse_q;
   logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_q;

@@ -83,8 +83,8 @@
 #define LOR_PGA_RESET                 0x20202020u
 #define LOR_PHASE_RESET               0x00000000u
 #define LOR_GAIN_RESET                128u
-#define LOR_TED_CTRL_RESET            0x00000003u
-#define LOR_TED_ACQUIRE_RESET         0x00000000u
+#define LOR_TED_CTRL_RESET            0x00024003u
+#define LOR_TED_ACQUIRE_RESET         0x00001000u
 #define LOR_MSE_THRESH_ECHO_RESET     0x00000000u
 #define LOR_MSE_THRESH_FFE_RESET      0x00000000u
 #define LOR_MSE_THRESH_NEXT_RESET     0x00000000u

@@ -32,8 +32,8 @@ RW_REGS = {
     0x0058: (0x0000_000F, 10),                # MSE_CTRL
     0x0060: (0x0000_FFFF, 0),                 # SKEW
     0x0064: (0x0000_0FFF, 0x0000_00E4),       # PAIR_MAP
-    0x00C0: (0x0007_FFFF, 3),                 # TED_CTRL
-    0x00C4: (0x0000_FFFF, 0),                 # TED_ACQUIRE
+    0x00C0: (0x0007_FFFF, 0x0002_4003),       # TED_CTRL
+    0x00C4: (0x0000_FFFF, 0x1000),            # TED_ACQUIRE
     0x00C8: (0xFFFF_FFFF, 0),                 # MSE_THRESH_ECHO
     0x00CC: (0xFFFF_FFFF, 0),                 # MSE_THRESH_FFE
     0x00D0: (0xFFFF_FFFF, 0),                 # MSE_THRESH_NEXT
