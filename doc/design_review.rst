@@ -230,3 +230,53 @@ review of the plan.
      - A reset-done flag register gives ``DP_READY``, so the reset net drives
        reset pins only.
      - Top-level reset and register tests. Synthesis not re-run
+
+Cases found while specifying the master role
+--------------------------------------------
+
+These cases were found by working the master-role rules through window by
+window while the specification's Master role section was written. The
+section has not had an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M-1
+     - A backward realignment closes the gap by advancing the whole FFE line
+       two places with a zero at position 1. The word at position
+       ``M - 1`` then jumps past the main tap, so index ``S`` decides word
+       ``S - 3`` and the symbol of word ``S - 4`` is lost without a
+       placeholder, which shifts the PCS stream by one symbol.
+     - High
+     - The line keeps one word per window ahead of the main tap and closes
+       the gap behind it, so the main tap never skips a word and only the
+       skipped partner symbol gets a placeholder.
+     - Not written yet
+   * - M-2
+     - An LMS update read in window ``S - 2`` writes in slot 2 of window
+       ``S - 1``, at the same edge as the canceller shift, so the written
+       value and the shifted value collide.
+     - High
+     - Qualify is low from ``S - 2``, and coefficient window writes served
+       in ``S - 2`` and ``S - 1`` wait one round.
+     - Not written yet
+   * - M-3
+     - A forward realignment is followed, after a start-up restart, by a
+       backward one. The end guard still holds the tap dropped before the
+       restart and would bring it back into the cleared canceller.
+     - Medium
+     - A realignment restores only when the previous one went the other way
+       with no restart between them, and ``lor_ted`` sends that flag.
+     - Not written yet
+   * - M-4
+     - A restart clears the phase while its whole-symbol part is nonzero,
+       which looks like a crossing and would shift the cleared cancellers.
+     - Low
+     - The clear of a restart is not a crossing.
+     - Not written yet
