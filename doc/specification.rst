@@ -381,7 +381,10 @@ A start-up restart clears every coefficient through the normal write-back, so
 the owners need no clear input. The sequencer marks the restart in one window
 ``W``, the first window of the AGC state after the restart. The clear round is
 the four windows ``R`` to ``R + 3``, where ``R`` is the first window after
-``W`` with ``R mod 4 = 0``. In window ``T`` of the clear round every tap of
+``W + 3`` with ``R mod 4 = 0``. The three windows of margin let a canceller
+shift that was sent before the restart (its new code held in ``W`` at the
+latest, so the shift edge ends ``W + 3`` at the latest) take place before the
+first clear write lands. In window ``T`` of the clear round every tap of
 round phase ``T mod 4`` has its write-back replaced by 0, whatever its group
 enable, ``Q`` and step. The writes land at the usual edge, so every
 coefficient reads 0 from window ``R + 5`` on. The FFE main tap and the
@@ -952,15 +955,19 @@ in which the loop is enabled (the state has reached ``LOOP_START.TED``):
 * a step that changes bits 13 to 10 of ``o`` is a *crossing*. It needs
   ``|d| > DEADBAND + 16`` in place of ``|d| > DEADBAND``, which gives the
   boundary a hysteresis of 33 codes plus twice the deadband, and it loads the
-  hold counter with 8. The hold counter counts down by one in every window.
+  hold counter with 18. The hold counter counts down by one in every enabled
+  window.
 
-The step of window ``T`` is held from window ``T + 1``, and the phase code
-held in window ``T`` is ``o[9:0]``. A crossing whose new position is held in
+The slew timer counts enabled windows only, so ``T - T_step`` leaves out the
+windows in which the loop was disabled. It saturates at 255. The step of
+window ``T`` is held from window ``T + 1``, and the phase code held in window
+``T`` is ``o[9:0]``. A crossing whose new position is held in
 window ``C`` is a *realignment* with shift window ``S = C + 4``, the first
 window whose ADC word carries the new alignment. It is *forward* for an up
-step (the code wraps from 1023 to 0) and *backward* for a down step. Because
-the code holds for 8 windows after a crossing, at most one realignment is
-ever pending. ``o``, the slew timer and the hold counter reset to 0, are
+step (the code wraps from 1023 to 0) and *backward* for a down step. The
+code holds for 18 enabled windows after a crossing, one more than the latest
+consumer of a realignment (the output side at ``C + 17``), so at most one
+realignment is ever pending in any unit. ``o``, the slew timer and the hold counter reset to 0, are
 cleared by a start-up restart like ``phi``, and keep their values while the
 loop is disabled and in the slave role. The clear of a restart is not a
 crossing. In the slave role the code is ``phi[23:14]`` and there is no
@@ -976,6 +983,15 @@ sets and the integrator ``I`` holds its value, since the partner has no
 frequency offset to track. The proportional path keeps running. The bit
 clears only on a start-up restart, when the loop is disabled, and in the
 slave role, where it is always 0.
+
+In terms of windows, with the count ``a[T]``, an enabled window ``T`` in the
+master role gives ``a[T+1] = min(a[T] + 1, TED_ACQUIRE)`` when
+``|d| <= DEADBAND`` and 0 otherwise, and every other window keeps the count,
+like the follower's other state. The bit is held in window
+``T + 1`` when window ``T`` is enabled in the master role and the bit is held
+in window ``T`` or ``a[T+1]`` equals a nonzero ``TED_ACQUIRE``. ``I`` holds
+(``I[T+1] = I[T]``) in every window ``T`` that holds the bit. A start-up
+restart clears the count like ``phi``.
 
 Canceller shift
 ~~~~~~~~~~~~~~~
@@ -1032,6 +1048,9 @@ into any deskew FIFO after a forward realignment, which makes a bubble of one
 symbol time on all four outputs at the same strobe. After a backward
 realignment every FIFO takes two entries at that edge: first an erasure
 placeholder (soft value 0, decision 0, erasure 1) and then index ``n_w``.
+Every other entry carries erasure 0. The FFE line and the output side carry
+out a realignment that was sent before a start-up restart, because the
+sampling instant has moved all the same.
 
 Output reads
 ~~~~~~~~~~~~
@@ -1042,7 +1061,9 @@ entries before it, and ``pcs_rx_valid_o`` is high in slot 0 of the window
 that follows a read. When every FIFO still holds at least ``d_p + 2``
 entries after a window edge with a read, a second read takes place at the
 edge that ends slot 0, and ``pcs_rx_valid_o`` is high again in slot 1 with the next
-symbol on every lane, held through slot 2. A bubble therefore costs one
+symbol on every lane, held through slot 2. A read at an edge inside window
+``T`` uses the pair map and polarity held in window ``T``, and in a window
+without a read the outputs keep the last symbol read. A bubble therefore costs one
 window without a read, and the surplus of a backward realignment leaves in
 slot 1 of the next window, so repeated backward realignments never overflow
 the one spare entry.

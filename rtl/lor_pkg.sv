@@ -181,13 +181,15 @@ package lor_pkg;
   // C + RealignOutputDelay.
   localparam int unsigned FollowW = PhaseAccW - PhaseCodeLsb;
   localparam int unsigned CrossHysteresis = 16;
-  localparam int unsigned CrossHold = 8;
-  localparam int unsigned CrossHoldW = 4;
   localparam int unsigned RealignShiftDelay = LatAfeCode;
   localparam int unsigned RealignBlockBefore = 2;
   localparam int unsigned RealignBlockAfter = 40;
   localparam int unsigned RealignFfeDelay = RealignShiftDelay + LatFfeIn + FfeMainTap;
   localparam int unsigned RealignOutputDelay = RealignShiftDelay + FfeMainTap + LatErr;
+  // The code holds one window longer than the latest consumer, so no unit
+  // ever has two realignments in flight
+  localparam int unsigned CrossHold = RealignOutputDelay + 1;
+  localparam int unsigned CrossHoldW = 5;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 

@@ -16,8 +16,19 @@ block holds at its ports during window T, which depend on words up to T-1
 only:
 
     pga, phase_code, role_master, seq_state, tx_mode, irq
+    phase_acquired                 STATUS.PHASE_ACQUIRED
+    realign                        ted_all_realign_q: None, or a Realignment
+                                   (window, forward, restore) in the window C
+                                   that first holds the new code
     rx_valid                       pcs_rx_valid_o pulses in slot 0 of window T
-    rx_soft, rx_dec, rx_erasure    per logical lane, signed, 0 while not valid
+    rx_soft, rx_dec, rx_erasure    per logical lane, signed, held in slot 0;
+                                   0 before the first read, and the last
+                                   symbol read in a window without a read
+    rx_second_valid                pcs_rx_valid_o pulses in slot 1 as well
+    rx_second_soft, rx_second_dec, rx_second_erasure
+                                   values held in slots 1 and 2
+    rx_symbols                     the symbols read for this window, one
+                                   (soft, dec, erasure) tuple per pulse
     debug                          internal streams held in window T
 
 The datapath uses m.cfg as it stands when step(T) is called, so a write that

@@ -1,5 +1,6 @@
 """Bit-exact transaction model of the Lorient-EC datapath, one window per step."""
 
+import copy
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -8,11 +9,14 @@ import numpy as np
 from .config import (IRQ_CLIP, IRQ_DATA_MODE, IRQ_DIAG_DONE, IRQ_EXPORT_READY, IRQ_IMPULSE,
                      IRQ_MSE_ALARM, IRQ_RESTART, IRQ_RETRAIN, IRQ_STATE)
 from .fixed import rnd_array, rs, sat, sat_array, wrap
+from .follower import FFE_DELAY, OUTPUT_DELAY, Follower
 from .history import Line, Ring
 from .lms import GROUPS, Bank, build_plans, enable_table, gain_exponents, update
 from .monitor import SNR_RESET, Search, snr
+from .output import PLACEHOLDER, OutputSide, map_lanes
+from .realign import CancellerShift, close_gap
 from .slicer import slice_data, slice_residual, slice_training
-from .slots import DFE_TAPS, FFE_MAIN, FFE_TAPS, PAIRS, Sizes
+from .slots import DFE_TAPS, FFE_MAIN, FFE_TAPS, PAIRS, TAPS_PER_LANE, Sizes
 from .window import plan_access, register_word
 
 # Sequencer states
@@ -77,10 +81,26 @@ class StepOut:
     rx_dec: list
     rx_erasure: list
     irq: int
+    rx_second_valid: bool = False
+    rx_second_soft: list = None
+    rx_second_dec: list = None
+    rx_second_erasure: list = None
+    phase_acquired: int = 0
+    realign: object = None
     debug: dict = field(default_factory=dict, repr=False)
 
     def __getitem__(self, name):
         return getattr(self, name)
+
+    @property
+    def rx_symbols(self):
+        """Symbols read in this window, one per valid pulse, as (soft, dec, erasure) per lane."""
+        symbols = []
+        if self.rx_valid:
+            symbols.append((self.rx_soft, self.rx_dec, self.rx_erasure))
+        if self.rx_second_valid:
+            symbols.append((self.rx_second_soft, self.rx_second_dec, self.rx_second_erasure))
+        return symbols
 
 
 def _below(mse, threshold):
@@ -171,6 +191,10 @@ class RefModel:
         self.search = None
         self.diag = (0, 0, 0)
 
+        self.follower = Follower()
+        self.shifter = CancellerShift(size)
+        self.realignments = []
+        self.output_side = OutputSide()
         self.out_valid = False
         self.out_soft = [0] * PAIRS
         self.out_dec = [0] * PAIRS
@@ -185,9 +209,17 @@ class RefModel:
         """
         flat = self.bank.flat.copy()
         for land, index, values in self.pending:
-            if landed or land <= self.window:
+            if land <= self.window:
                 flat[index] = values
-        return {group: self.bank.view(group, flat) for group in GROUPS}
+        views = {group: self.bank.view(group, flat) for group in GROUPS}
+        for realignment in self.realignments:
+            if realignment.shift_window == self.window:
+                copy.deepcopy(self.shifter).apply(views["ec_head"], views["ec_tail"], views["next"],
+                                                  realignment.forward, realignment.restore)
+        for land, index, values in self.pending:
+            if landed and land > self.window:
+                flat[index] = values
+        return views
 
     def coef_request(self, addr, write, wdata=0, window=None, slot=0, strobe=0xF,
                      pair_map=None, ref_pair=None):
@@ -244,6 +276,8 @@ class RefModel:
         if not access.write:
             access.rdata = self._read_word(access.target)
             return
+        if self._carried(access):
+            return
         index = self._flat_index(access.target)
         plan = self.plans[access.slot_window & 3]
         land = access.slot_window + 2
@@ -265,11 +299,11 @@ class RefModel:
     # Status registers
     def _snapshot(self, cfg):
         """Loop state arrays are replaced, never written in place, so references suffice."""
-        status = _Status(self.state, tuple(self.pga), self.phi, self.mse_acc, cfg.mse_shift,
-                         self.clip_count, self.impulse_count, self.gain_acc)
+        status = _Status(self.state, tuple(self.pga), self._phase_code(cfg), self.mse_acc,
+                         cfg.mse_shift, self.clip_count, self.impulse_count, self.gain_acc)
         search = self.search
         status.update(
-            phase_acquired=0,
+            phase_acquired=int(self.follower.acquired),
             diag_busy=int(bool(search and search.busy(self.window))),
             mse_alarm=self.mse_alarm,
             restart_count=self.restart_count,
@@ -280,6 +314,11 @@ class RefModel:
             diag_distance=self.diag[2],
         )
         return status
+
+    def _phase_code(self, cfg):
+        if cfg.role_master:
+            return self.follower.code
+        return (self.phi >> 14) & 0x3FF
 
     def next_status(self):
         """Status as it will be held in the window after the last one stepped."""
@@ -331,7 +370,7 @@ class RefModel:
                                  cfg.diag_tap_length, TAIL_SHIFT)
         out = StepOut(
             pga=list(self.pga),
-            phase_code=(self.phi >> 14) & 0x3FF,
+            phase_code=self._phase_code(cfg),
             role_master=cfg.role_master,
             seq_state=state,
             tx_mode=_tx_mode(state),
@@ -340,13 +379,21 @@ class RefModel:
             rx_dec=list(self.out_dec),
             rx_erasure=list(self.out_erasure),
             irq=self.cfg.irq,
+            phase_acquired=int(self.follower.acquired),
+            realign=self._realignment_held(T),
         )
+        self._second_read(out, cfg)
 
         # Updates read in window T-2 land now
         dfe_taps_last = self.dfe >> GUARD
+        # No write-back may land at the edge that shifts the cancellers
+        if any(r.shift_window == T for r in self.realignments):
+            if any(land == T for land, _, _ in self.pending):
+                raise RuntimeError(f"write-back at the canceller shift edge into window {T}")
         while self.pending and self.pending[0][0] <= T:
             _, index, values = self.pending.popleft()
             self.bank.flat[index] = values
+        self._shift_cancellers(T)
         for access in self.window_reads.pop(T, ()):
             access.rdata = self._read_word(access.target)
         if self.search:
@@ -410,6 +457,8 @@ class RefModel:
                 xf.append(sat((r4 * g + (1 << (INPUT_SHIFT - 1))) >> INPUT_SHIFT, INPUT_W))
         self.xf[n] = xf
         self.xf_line.push(xf)
+        if any(not r.forward and T + 1 == r.window + FFE_DELAY for r in self.realignments):
+            close_gap(self.xf_line)
 
     def _mode(self, pair, n):
         state = self.state
@@ -469,6 +518,8 @@ class RefModel:
         else:
             own = self.qualify[T - LAT_ERR].tolist()
             self.q_list = [bool(o) and b == 0 for o, b in zip(own, self.clip_block)]
+        if any(r.blocks(T) for r in self.realignments):
+            self.q_list = [False] * PAIRS
         return np.array(self.q_list)
 
     # LMS engine, window T: taps of round phase T mod 4
@@ -483,7 +534,7 @@ class RefModel:
             values = np.where(pinned, old if values is None else values, 0)
 
         # Window writes own their slot's write-back
-        writes = self.window_writes.pop(T, None)
+        writes = [access for access in self.window_writes.pop(T, ()) if not self._carried(access)]
         if writes:
             if values is None:
                 values = self.bank.flat[plan.index].copy()
@@ -539,10 +590,18 @@ class RefModel:
         sign = 1 if int(self.x.data[r, n & (RING - 1)]) >= 0 else -1
         e_last = int(self.e.data[r, (n - 1) & (RING - 1)])
         self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - sign * (e_last << TED_ERROR_SHIFT)
-        if self._loop_on(cfg.start_ted) and q[r]:
+        phi = self.phi
+        loop_on = self._loop_on(cfg.start_ted)
+        if loop_on and q[r]:
             integ = self.integ
-            self.integ = sat(integ + (self.ted >> cfg.ted_ki), 32)
+            # The master role holds the integrator once the phase is acquired
+            if not self.follower.acquired:
+                self.integ = sat(integ + (self.ted >> cfg.ted_ki), 32)
             self.phi = (self.phi + (self.ted >> cfg.ted_kp) + (integ >> 8)) & PHI_MASK
+        realignment = self.follower.step(T, phi, cfg.ted_slew, cfg.ted_deadband, cfg.ted_acquire,
+                                         loop_on, cfg.role_master)
+        if realignment:
+            self.realignments.append(realignment)
 
         # Monitor
         if AGC <= self.state <= DATA and n >= 0:
@@ -581,6 +640,7 @@ class RefModel:
             self.agc_peak = [0] * PAIRS
             self.integ = 0
             self.phi = 0
+            self.follower.clear()
 
         # Clip block and count
         clipped = [word == ADC_MIN or word == ADC_MAX for word in adc]
@@ -613,7 +673,8 @@ class RefModel:
                 if state == DFE and not _below(mse, cfg.mse_threshold[-1]):
                     following = AGC
                     self.restart_window = T + 1
-                    self.clear_round = (T + 1) // 4 * 4 + 4
+                    # Three windows of margin let a pending canceller shift land first
+                    self.clear_round = (T + 4) // 4 * 4 + 4
                     self.restart_count = min(self.restart_count + 1, COUNT_MAX)
         elif state == EXPORT:
             if data_start:
@@ -650,25 +711,62 @@ class RefModel:
 
     # Deskew, pair map and polarity for the output held in window T+1
     def _output(self, T, cfg):
-        window = T + 1
-        skew = cfg.skew
-        self.out_valid = window >= LAT_OUT + max(skew)
-        if not self.out_valid:
-            self.out_soft = [0] * PAIRS
-            self.out_dec = [0] * PAIRS
-            self.out_erasure = [0] * PAIRS
+        n = T - LAT_ERR
+        entries = []
+        if n >= 0:
+            entry = np.array([self.soft[n], self.dec[n], self.erasure[n]])
+            entries = [entry]
+            for realignment in self.realignments:
+                if T == realignment.window + OUTPUT_DELAY:
+                    placeholder = np.array([[value] * PAIRS for value in PLACEHOLDER])
+                    entries = [] if realignment.forward else [placeholder, entry]
+        side = self.output_side
+        side.edge(entries, cfg.skew)
+        self.out_valid = side.first is not None
+        if self.out_valid:
+            self.out_soft, self.out_dec, self.out_erasure = map_lanes(side.first, cfg.pair_map,
+                                                                       cfg.polarity)
+
+    # Second read at the edge that ends slot 0, with the pair map held in its own window
+    def _second_read(self, out, cfg):
+        second = self.output_side.second
+        self.output_side.second = None
+        if second is None:
+            out.rx_second_soft = list(out.rx_soft)
+            out.rx_second_dec = list(out.rx_dec)
+            out.rx_second_erasure = list(out.rx_erasure)
             return
-        for lane in range(PAIRS):
-            p = cfg.pair_map[lane]
-            n = window - LAT_OUT - skew[p]
-            soft = int(self.soft.data[p, n & (RING - 1)])
-            dec = int(self.dec.data[p, n & (RING - 1)])
-            if cfg.polarity[lane]:
-                soft = min(-soft, 8191)
-                dec = -dec
-            self.out_soft[lane] = soft
-            self.out_dec[lane] = dec
-            self.out_erasure[lane] = int(self.erasure.data[p, n & (RING - 1)])
+        out.rx_second_valid = True
+        lanes = map_lanes(second, cfg.pair_map, cfg.polarity)
+        self.out_soft, self.out_dec, self.out_erasure = lanes
+        out.rx_second_soft = list(self.out_soft)
+        out.rx_second_dec = list(self.out_dec)
+        out.rx_second_erasure = list(self.out_erasure)
+
+    # Realignments
+    def _realignment_held(self, T):
+        for realignment in reversed(self.realignments):
+            if realignment.window == T:
+                return realignment
+        return None
+
+    def _shift_cancellers(self, T):
+        for realignment in self.realignments:
+            if realignment.shift_window == T:
+                self.shifter.apply(self.ec_head, self.ec_tail, self.next, realignment.forward,
+                                   realignment.restore)
+        # Keep what the Q block and the output side still need
+        self.realignments = [r for r in self.realignments if T <= r.window + 48]
+
+    def _carried(self, access):
+        """Carries a window write whose slot falls just before a shift edge to the next round."""
+        window = access.slot_window
+        if not any(r.carries(window) for r in self.realignments):
+            return False
+        access.slot_cycle += TAPS_PER_LANE
+        access.done += TAPS_PER_LANE
+        self.window_writes.setdefault(access.slot_window, []).append(access)
+        return True
 
     def _debug(self, T):
         loops = {
@@ -718,7 +816,8 @@ class Debug(dict):
 
 
 class _Status(dict):
-    def __init__(self, state, pga, phi, mse_acc, mse_shift, clip_count, impulse_count, gain_acc):
+    def __init__(self, state, pga, phase_code, mse_acc, mse_shift, clip_count, impulse_count,
+                 gain_acc):
         super().__init__()
         self.raw = (mse_acc, mse_shift, clip_count, impulse_count, gain_acc)
         self["state"] = state
@@ -726,7 +825,7 @@ class _Status(dict):
         self["dp_ready"] = 1
         self["data_mode"] = int(state >= DATA)
         self["pga"] = pga
-        self["phase_code"] = (phi >> 14) & 0x3FF
+        self["phase_code"] = phase_code
 
     def __missing__(self, key):
         mse_acc, mse_shift, clip_count, impulse_count, gain_acc = self.raw

@@ -125,7 +125,7 @@ def test_restart_clears_every_coefficient_in_one_round():
     model.set_coefficients(**preload)
     count = 290
     run.run([ZERO] * count, [ZERO] * count)
-    # Restart window 265, clear round 268..271
+    # Restart window 265, clear round 272..275
     sizes = Sizes.build()
     phase_of = {
         "ec_head": lambda row, tap: _tap_phase_echo(tap),
@@ -139,13 +139,14 @@ def test_restart_clears_every_coefficient_in_one_round():
             for tap in range(values.shape[1]):
                 kept = group == "ffe" and (tap == FFE_MAIN or (tap == FFE_PRECURSOR and row == 1))
                 phase = phase_of[group](row, tap)
-                # Write-back of window 268 + phase lands two windows later
-                cleared = 268 + phase + 2
+                # Write-back of window 272 + phase lands two windows later
+                cleared = 272 + phase + 2
                 before = run.coefficients[cleared - 1][group][row, tap]
                 after = run.coefficients[cleared][group][row, tap]
                 assert before == values[row, tap], (group, row, tap)
                 assert after == (values[row, tap] if kept else 0), (group, row, tap)
-    assert np.count_nonzero(run.coefficients[273]["ffe"]) == 5
+    assert np.count_nonzero(run.coefficients[276]["ffe"]) > 5
+    assert np.count_nonzero(run.coefficients[277]["ffe"]) == 5
 
 
 def test_window_write_owns_its_slot_in_the_clear_round():
@@ -153,11 +154,12 @@ def test_window_write_owns_its_slot_in_the_clear_round():
     run = Run(cfg, keep_coefficients=True)
     model = run.model
     model.set_coefficients(ec_head=np.full(model.ec_head.shape, 1000))
-    # Echo tap 4 has round cycle 4, so a request in window 268 slot 0 is served in window 269
-    access = model.coef_request(0x8000 + 4 * 4, True, 777, window=268, slot=0)
-    assert access.slot_window == 269
+    # Echo tap 4 has round cycle 4, so a request in window 272 slot 0 is served in window 273
+    access = model.coef_request(0x8000 + 4 * 4, True, 777, window=272, slot=0)
+    assert access.slot_window == 273
     count = 280
     run.run([ZERO] * count, [ZERO] * count)
-    assert run.coefficients[271]["ec_head"][0, 4] == 777
-    assert run.coefficients[271]["ec_head"][1, 4] == 0
+    assert run.coefficients[274]["ec_head"][0, 4] == 1000
+    assert run.coefficients[275]["ec_head"][0, 4] == 777
+    assert run.coefficients[275]["ec_head"][1, 4] == 0
     assert run.coefficients[279]["ec_head"][0, 4] == 777

@@ -1,0 +1,75 @@
+"""Deskew FIFOs, pair map and polarity on the PCS side."""
+
+from collections import deque
+
+import numpy as np
+
+from .slots import PAIRS
+
+SOFT_MAX = 8191
+# Written entries kept for a read, enough for the largest depth plus the spare entry
+KEPT = 32
+PLACEHOLDER = (0, 0, 1)
+
+
+def map_lanes(entry, pair_map, polarity):
+    """Per-lane soft values, decisions and erasures of one per-pair entry."""
+    soft, dec, erasure = [], [], []
+    for lane in range(PAIRS):
+        value, level, erased = (int(v) for v in entry[:, pair_map[lane]])
+        if polarity[lane]:
+            value, level = min(-value, SOFT_MAX), -level
+        soft.append(value)
+        dec.append(level)
+        erasure.append(erased)
+    return soft, dec, erasure
+
+
+class OutputSide:
+    """The four FIFOs share their writes, and each counts its own unread entries.
+
+    Every entry is written to all four FIFOs at once, so one list of written
+    entries serves them all, and a read of pair p takes the entry unread[p]
+    places from the newest. Realigning to the newest d_p + 1 entries may read
+    entries again, as the RAM still holds them.
+    """
+
+    def __init__(self):
+        # The RAM starts out zero, so a read past the first write gives zeros
+        empty = np.zeros((3, PAIRS), dtype=np.int64)
+        self.written = deque([empty] * KEPT, maxlen=KEPT)
+        self.total = 0
+        self.unread = [0] * PAIRS
+        self.started = False
+        self.last_skew = None
+        self.first = None
+        self.second = None
+
+    def edge(self, entries, skew):
+        """Window edge: the read, the writes, and a second read at the next slot-0 edge.
+
+        entries is the list of per-pair entries written at this edge, each a
+        3 x PAIRS array of soft value, decision and erasure. Sets first and
+        second to the per-pair entries read, or None.
+        """
+        if not self.started and self.total >= max(skew) + 1:
+            self.started = True
+            self.unread = [d + 1 for d in skew]
+        elif self.started and skew != self.last_skew:
+            self.unread = [d + 1 for d in skew]
+        self.last_skew = skew
+
+        self.first = self.second = None
+        if self.started and all(u >= d + 1 for u, d in zip(self.unread, skew)):
+            self.first = self._read()
+        for entry in entries:
+            self.written.append(entry)
+            self.total += 1
+            self.unread = [u + 1 for u in self.unread]
+        if self.first is not None and all(u >= d + 2 for u, d in zip(self.unread, skew)):
+            self.second = self._read()
+
+    def _read(self):
+        entry = np.array([self.written[-u][:, p] for p, u in enumerate(self.unread)]).T
+        self.unread = [u - 1 for u in self.unread]
+        return entry
