@@ -59,7 +59,7 @@ Ports
    * - ``pcs_rx_soft_o``
      - out
      - 4 x 14
-     - Soft symbol per logical lane, soft units, held for a window
+     - Soft symbol per logical lane, soft units, held until the next read
    * - ``pcs_rx_dec_o``
      - out
      - 4 x 5
@@ -91,7 +91,9 @@ Ports
    * - ``pcs_data_start_i``
      - in
      - 1
-     - Data-mode announcement, sampled with the strobe, acted on in export
+     - Data-mode announcement, sampled with the strobe, acted on in export.
+       In the master role it must not be sampled in the first 32 windows of
+       the export state
    * - ``paddr_i``
      - in
      - 16

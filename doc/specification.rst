@@ -37,9 +37,9 @@ clock edge that ends a strobe cycle, and the first word sampled is word 0.
 
 The three cycles that follow the capture of word ``n`` form *window* ``n``,
 with slots 0, 1 and 2. The edge that ends slot 2 is the *window edge*, and it
-is also the edge that captures word ``n + 1``. The two cycles before the first
-strobe belong to no window. The round phase of window ``T`` is
-``q = T mod 4``.
+is also the edge that captures word ``n + 1``. The three cycles up to and
+including the first strobe cycle belong to no window. The round phase of
+window ``T`` is ``q = T mod 4``, so the phase counter is 0 in window 0.
 
 Every symbol-rate value that passes between units is a register loaded at a
 window edge and held for a whole window. We say that a value *is held in
@@ -273,7 +273,8 @@ training or data mode (a threshold of 0 disables the test). Residual-mode
 errors are never impulses, because there the error is the whole residual. The effective qualify
 ``Q_p[T]`` that every consumer uses in window ``T`` is that bit for index
 ``T - 9``, and the clip block of the pair is zero, and the sequencer is not in
-quiet or refresh.
+quiet or refresh, and ``T`` lies outside the block of a realignment (see
+Adaptation around a realignment).
 
 The clip block is a counter per pair: ``cb[T+1] = 24 + CLIP.HOLD`` when
 ``adc(T)`` is -1024 or 1023, else ``max(cb[T] - 1, 0)``. A clipped word sits
@@ -495,9 +496,12 @@ round cycle from the slot table. For a canceller tap ``j`` that round cycle is
      - ``A + 2``
      - ``A + 2``
 
-In the master role a write whose slot would straddle a realignment will be
-carried to the next round, which adds 12 cycles to the bound. Realignment is
-not built yet, so the bounds above hold.
+In the master role a write passes over a slot that lies in window ``S - 2``
+or ``S - 1`` of a realignment (see Adaptation around a realignment), because
+its write-back would land next to the canceller shift. Its cycle ``M`` is then
+the same slot one round later, in window ``S + 2`` or ``S + 3``, and the write
+ends by ``A + 29``. Realignments are at least 19 windows apart, so a write
+waits at most one round. Reads are served in the first slot as usual.
 
 Reads
 ~~~~~
@@ -820,7 +824,11 @@ will be the PCS output held in window ``T_a + 32``, where ``T_a`` is the window
 in which the pulse is sampled. The state is data from window ``T_a + 1``.
 Physical pair ``p`` slices in data mode from index
 ``n_p = T_a + 32 - 11 - d_p`` on, and the errors of indices ``n_p`` to
-``n_p + 23`` are not qualified.
+``n_p + 23`` are not qualified. In the master role the pulse must not be
+sampled in the first 32 windows of the export state, because a realignment
+taken before export can still move the symbol that ``T_a + 32`` names, and
+the follower takes no crossing from export until the switch is done (see
+:ref:`master-role`).
 
 Quiet and refresh
 ~~~~~~~~~~~~~~~~~
@@ -956,7 +964,12 @@ in which the loop is enabled (the state has reached ``LOOP_START.TED``):
   ``|d| > DEADBAND + 16`` in place of ``|d| > DEADBAND``, which gives the
   boundary a hysteresis of 33 codes plus twice the deadband, and it loads the
   hold counter with 18. The hold counter counts down by one in every enabled
-  window.
+  window;
+* no crossing is taken while the state is export, in the first 64 windows of
+  the data state (windows ``T_a + 1`` to ``T_a + 64``), while a cable
+  diagnostics search is busy, or while the ``FREEZE`` bit of
+  ``GROUP_EC_HEAD``, ``GROUP_EC_TAIL`` or ``GROUP_NEXT`` is set. The follower
+  then waits at the boundary code and the other steps go on.
 
 The slew timer counts enabled windows only, so ``T - T_step`` leaves out the
 windows in which the loop was disabled. It saturates at 255. The step of
@@ -966,10 +979,12 @@ window ``C`` is a *realignment* with shift window ``S = C + 4``, the first
 window whose ADC word carries the new alignment. It is *forward* for an up
 step (the code wraps from 1023 to 0) and *backward* for a down step. The
 code holds for 18 enabled windows after a crossing, one more than the latest
-consumer of a realignment (the output side at ``C + 17``), so at most one
-realignment is ever pending in any unit. ``o``, the slew timer and the hold counter reset to 0, are
-cleared by a start-up restart like ``phi``, and keep their values while the
-loop is disabled and in the slave role. The clear of a restart is not a
+consumer of a realignment (the output side at ``C + 17``), so no unit ever
+has two realignments in flight at its own point of action. ``o``, the slew
+timer and the hold counter reset to 0. A start-up restart clears ``o`` and
+the slew timer like ``phi`` and loads the hold counter with 18, so no crossing
+can reach the clear round. All three keep their values while the loop is
+disabled and in the slave role. The clear of a restart is not a
 crossing. In the slave role the code is ``phi[23:14]`` and there is no
 realignment.
 
@@ -1003,9 +1018,11 @@ samples one symbol earlier against the transmit grid, so tap ``j`` takes the
 register of tap ``j - 1``. A backward realignment does the opposite. The
 register of a tap that crosses the head and tail boundary of an echo canceller
 is converted. Forward, tap 32 takes ``sat(c_31 >> 2, 20)`` and the canceller
-keeps the difference ``c_31 - (new c_32 << 2)`` (27 bits). Backward, tap 31
-takes ``c_32 << 2``, or ``sat((c_32 << 2) + k, 26)`` with the kept difference
-``k`` when the realignment restores. Taps 31 and 32 stand for the last head tap
+keeps the old ``c_31`` as its boundary guard (26 bits). Backward, tap 31 takes
+the boundary guard when the realignment restores and ``c_32`` still equals
+``sat(guard >> 2, 20)``, and ``c_32 << 2`` otherwise, so a tail tap that has
+adapted or been written since the forward shift is never overridden. Taps 31
+and 32 stand for the last head tap
 and the first tail tap, so the reduced size uses taps 7 and 8.
 
 The register that leaves the line (the last tap forward, tap 0 backward) is
@@ -1020,30 +1037,34 @@ Adaptation around a realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The effective qualify ``Q_p[T]`` of every pair is low in the 43 windows from
-``S - 2`` to ``S + 40``. This skips the updates whose write-back would land
+``S - 2`` to ``S + 36 + M`` of every realignment (a counter reloaded at each
+one, so two close realignments give the union). This skips the updates whose write-back would land
 at or after the shift edge, the canceller updates whose error belongs to an
 ADC word of the old alignment, and every error whose FFE window or DFE
 history holds the duplicate, the gap or the zero below. A coefficient window
 write whose tap slot falls in window ``S - 2`` or ``S - 1`` is carried to
 the same slot of the next round, so it still owns a write-back (see
-:ref:`coef-window`). Reads are served as usual.
+:ref:`coef-window`). Reads are served as usual. No update port of a
+canceller therefore carries a write in window ``S - 1`` or ``S``. The MSE
+average and the impulse counters skip the errors held in the windows in which
+the realignment holds ``Q`` low, since those errors are not the channel's.
 
 Far-end path
 ~~~~~~~~~~~~
 
 The word stream keeps one word per window, so index ``n`` always decides on
-ADC word ``n - 4``. A forward realignment samples words ``S - 1`` and ``S``
-at nearly the same instant, so index ``n_w = S + 4`` repeats the symbol of
+ADC word ``n - M``. A forward realignment samples words ``S - 1`` and ``S``
+at nearly the same instant, so index ``n_w = S + M`` repeats the symbol of
 index ``n_w - 1``. A backward realignment skips one symbol of the partner
 between words ``S - 1`` and ``S``. In the FFE line the gap is closed behind
-the main tap: at the edge into window ``S + 10`` the positions up to ``M``
+the main tap: at the edge into window ``S + 6 + M`` the positions up to ``M``
 advance by one as usual, position ``M + 1`` takes 0 and the positions from
 ``M + 2`` on take the entry two places ahead, so the postcursor taps see the
 zero in the place of the skipped symbol. We do not insert the zero ahead of
 the main tap, because the main-tap position would then jump over a real word
 and lose its symbol without a placeholder.
 
-On the output side index ``n_w`` (held in window ``S + 13``) is not written
+On the output side index ``n_w`` (held in window ``S + 9 + M``) is not written
 into any deskew FIFO after a forward realignment, which makes a bubble of one
 symbol time on all four outputs at the same strobe. After a backward
 realignment every FIFO takes two entries at that edge: first an erasure

@@ -183,7 +183,7 @@ package lor_pkg;
   localparam int unsigned CrossHysteresis = 16;
   localparam int unsigned RealignShiftDelay = LatAfeCode;
   localparam int unsigned RealignBlockBefore = 2;
-  localparam int unsigned RealignBlockAfter = 40;
+  localparam int unsigned RealignBlockAfter = 36 + FfeMainTap;
   localparam int unsigned RealignFfeDelay = RealignShiftDelay + LatFfeIn + FfeMainTap;
   localparam int unsigned RealignOutputDelay = RealignShiftDelay + FfeMainTap + LatErr;
   // The code holds one window longer than the latest consumer, so no unit
