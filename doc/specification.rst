@@ -955,9 +955,12 @@ bits 9 to 0 the code). With ``u = phi[27:14]`` and
 ``d = (u - o) mod 2^14`` read as a signed 14-bit number, in every window ``T``
 in which the loop is enabled (the state has reached ``LOOP_START.TED``):
 
-* a step is allowed when at least ``max(TED_CTRL.SLEW, 1)`` windows have
-  passed since the previous step (``T - T_step >= SLEW``) and the hold
-  counter is 0;
+* a step is allowed when the hold counter is 0 and, once
+  ``STATUS.PHASE_ACQUIRED`` is held, at least ``max(TED_CTRL.SLEW, 1)``
+  windows have passed since the previous step (``T - T_step >= SLEW``).
+  Before acquisition a step is allowed in every window, so the follower
+  catches up with the loop quickly and the slew limit keeps the code still
+  in steady state;
 * an up step (``o + 1``) is taken when ``d > DEADBAND`` and a down step
   (``o - 1``) when ``d < -DEADBAND``, both modulo 2^14;
 * a step that changes bits 13 to 10 of ``o`` is a *crossing*. It needs
@@ -987,6 +990,18 @@ can reach the clear round. All three keep their values while the loop is
 disabled and in the slave role. The clear of a restart is not a
 crossing. In the slave role the code is ``phi[23:14]`` and there is no
 realignment.
+
+Loop limit
+~~~~~~~~~~
+
+The detector sees the phase that the follower applies, not ``phi``, so in the
+master role ``phi`` may lead ``o`` by at most ``D = DEADBAND + 17`` codes,
+enough for a crossing. With ``phi'`` and ``I'`` the values that the Timing
+loop equations give for window ``T + 1`` and ``d' = (phi'[27:14] - o[T]) mod
+2^14`` read as a signed number, ``phi[T+1]`` is ``((o[T] + D) mod 2^14) <<
+14`` when ``d' > D``, ``((o[T] - D) mod 2^14) << 14`` when ``d' < -D`` and
+``phi'`` otherwise. In a window that clamps, ``I`` keeps its value, so the
+integrator cannot wind up while the follower catches up.
 
 Acquisition
 ~~~~~~~~~~~
