@@ -19,8 +19,8 @@ TEST_GROUPS := model unit-a unit-b top-a top-b
 GROUP_model := dv/model dv/targets
 GROUP_unit-a := dv/unit/ec dv/unit/lms dv/unit/booth
 GROUP_unit-b := dv/unit/csr dv/unit/front dv/unit/slicer dv/unit/ffe
-GROUP_top-a := dv/tests -k random_closed_loop
-GROUP_top-b := dv/tests -k "not random_closed_loop"
+GROUP_top-a := dv/tests -k "random_closed_loop or test_master"
+GROUP_top-b := dv/tests -k "not random_closed_loop and not test_master"
 TEST_DIRS := $(filter dv/%,$(foreach group,$(TEST_GROUPS),$(GROUP_$(group))))
 
 .PHONY: all lint lint-full lint-reduced lint-checkers lint-slang lint-tables elab elab-full elab-reduced \

@@ -109,10 +109,11 @@ module lor_csr
     RegMseThreshData,
     RegAlarmCtrl,
     RegAlarmThresh,
-    RegDiagCtrl
+    RegDiagCtrl,
+    RegTedHold
   } rw_reg_e;
 
-  localparam int unsigned NumRwRegs = 31;
+  localparam int unsigned NumRwRegs = 32;
 
   typedef logic [NumRwRegs-1:0][DataW-1:0] rw_image_t;
 
@@ -149,6 +150,7 @@ module lor_csr
       RegAlarmCtrl: return 14'h0037;
       RegAlarmThresh: return 14'h0038;
       RegDiagCtrl: return 14'h0039;
+      RegTedHold: return 14'h003B;
       default: return '1;
     endcase
   endfunction
@@ -176,6 +178,7 @@ module lor_csr
       RegAlarmThresh: return 32'hFFFF_FFFF;
       // START is not stored and reads 0
       RegDiagCtrl: return 32'hFFFF_FF30;
+      RegTedHold: return 32'hFFFF_001F;
       default: return '0;
     endcase
   endfunction
@@ -200,8 +203,9 @@ module lor_csr
       RegImpulse: return 32'h0000_0010;
       RegMseCtrl: return 32'd10;
       RegPairMap: return 32'h0000_00E4;
-      RegTedCtrl: return 32'h0002_4003;
+      RegTedCtrl: return 32'h0002_4008;
       RegTedAcquire: return 32'h0000_1000;
+      RegTedHold: return 32'h2000_000C;
       default: return '0;
     endcase
   endfunction
@@ -276,6 +280,8 @@ module lor_csr
     cfg.diag_pair = image[RegDiagCtrl][5:4];
     cfg.diag_first_tap = image[RegDiagCtrl][15:8];
     cfg.diag_tap_length = image[RegDiagCtrl][31:16];
+    cfg.ted_hold_level = image[RegTedHold][4:0];
+    cfg.ted_hold_step = image[RegTedHold][31:16];
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

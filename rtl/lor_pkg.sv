@@ -325,6 +325,8 @@ package lor_pkg;
     logic [7:0] ted_slew;
     logic [2:0] ted_deadband;
     logic [15:0] ted_acquire;
+    logic [4:0] ted_hold_level;
+    logic [15:0] ted_hold_step;
     // Convergence thresholds of the adaptation phases and of export
     logic [NumThresholds-1:0][31:0] mse_threshold;
     // MSE alarm and retrain

@@ -43,6 +43,7 @@
 #define LOR_ALARM_THRESH_OFFSET       0x00E0u
 #define LOR_DIAG_CTRL_OFFSET          0x00E4u
 #define LOR_RESTARTS_OFFSET           0x00E8u
+#define LOR_TED_HOLD_OFFSET           0x00ECu
 #define LOR_SNR_OFFSET(p)             (0x00F0u + 4u * (unsigned)(p))
 #define LOR_DIAG_TAP_OFFSET           0x0100u
 #define LOR_DIAG_AMPLITUDE_OFFSET     0x0104u
@@ -83,7 +84,7 @@
 #define LOR_PGA_RESET                 0x20202020u
 #define LOR_PHASE_RESET               0x00000000u
 #define LOR_GAIN_RESET                128u
-#define LOR_TED_CTRL_RESET            0x00024003u
+#define LOR_TED_CTRL_RESET            0x00024008u
 #define LOR_TED_ACQUIRE_RESET         0x00001000u
 #define LOR_MSE_THRESH_ECHO_RESET     0x00000000u
 #define LOR_MSE_THRESH_FFE_RESET      0x00000000u
@@ -94,6 +95,7 @@
 #define LOR_ALARM_THRESH_RESET        0x00000000u
 #define LOR_DIAG_CTRL_RESET           0x00000000u
 #define LOR_RESTARTS_RESET            0x00000000u
+#define LOR_TED_HOLD_RESET            0x2000000Cu
 #define LOR_SNR_RESET                 0x0000FFFFu
 #define LOR_DIAG_TAP_RESET            0x00000000u
 #define LOR_DIAG_AMPLITUDE_RESET      0x00000000u
@@ -279,6 +281,12 @@
 #define LOR_RESTARTS_STARTUP_MASK     0x0000FFFFu
 #define LOR_RESTARTS_RETRAIN_SHIFT    16u
 #define LOR_RESTARTS_RETRAIN_MASK     0xFFFF0000u
+
+/* TED_HOLD */
+#define LOR_TED_HOLD_LEVEL_SHIFT      0u
+#define LOR_TED_HOLD_LEVEL_MASK       0x0000001Fu
+#define LOR_TED_HOLD_STEP_SHIFT       16u
+#define LOR_TED_HOLD_STEP_MASK        0xFFFF0000u
 
 /* SNR_p */
 #define LOR_SNR_VALUE_SHIFT           0u

@@ -32,8 +32,9 @@ RW_REGS = {
     0x0058: (0x0000_000F, 10),                # MSE_CTRL
     0x0060: (0x0000_FFFF, 0),                 # SKEW
     0x0064: (0x0000_0FFF, 0x0000_00E4),       # PAIR_MAP
-    0x00C0: (0x0007_FFFF, 0x0002_4003),       # TED_CTRL
+    0x00C0: (0x0007_FFFF, 0x0002_4008),       # TED_CTRL
     0x00C4: (0x0000_FFFF, 0x1000),            # TED_ACQUIRE
+    0x00EC: (0xFFFF_001F, 0x2000_000C),       # TED_HOLD
     0x00C8: (0xFFFF_FFFF, 0),                 # MSE_THRESH_ECHO
     0x00CC: (0xFFFF_FFFF, 0),                 # MSE_THRESH_FFE
     0x00D0: (0xFFFF_FFFF, 0),                 # MSE_THRESH_NEXT
@@ -103,7 +104,8 @@ def cfg_word(regs, diag_start=0):
     fields += [(20, field(regs[a], 0, 20)) for a in (0x14, 0x18, 0x1C, 0x20, 0x24, 0x28)]
     fields += [(4, field(loop_start, lsb, 4)) for lsb in (0, 8, 16)]
     fields += [(8, field(ted, 0, 8)), (8, field(ted, 8, 8)), (3, field(ted, 16, 3)),
-               (16, field(regs[0x00C4], 0, 16))]
+               (16, field(regs[0x00C4], 0, 16)), (5, field(regs[0x00EC], 0, 5)),
+               (16, field(regs[0x00EC], 16, 16))]
     fields += [(32, regs[a]) for a in reversed(THRESH_ADDRS)]
     fields += [(1, field(alarm, 31, 1)), (4, field(alarm, 16, 4)), (16, field(alarm, 0, 16)),
                (32, regs[0x00E0])]
@@ -113,7 +115,7 @@ def cfg_word(regs, diag_start=0):
 
 
 CFG_WIDTH = (1 + 1 + 2 + 16 + 8 + 4 + 16 + 20 + 22 + 8 + 14 + 4 + 5 * 20 + 6 * 20 + 12
-             + 8 + 8 + 3 + 16 + 5 * 32 + 1 + 4 + 16 + 32 + 1 + 2 + 8 + 16)
+             + 8 + 8 + 3 + 16 + 5 + 16 + 5 * 32 + 1 + 4 + 16 + 32 + 1 + 2 + 8 + 16)
 
 
 class Status:
