@@ -1,4 +1,5 @@
 // Bound checkers, simulation and lint only
+rtl/chk/lor_chk_reset_seen.sv
 rtl/chk/lor_afe_if_chk.sv
 rtl/chk/lor_csr_chk.sv
 rtl/chk/lor_canc_chk.sv

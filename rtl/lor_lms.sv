@@ -20,6 +20,10 @@ module lor_lms
     /* verilator lint_on UNUSEDSIGNAL */
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_i,
     input logic seq_lms_restart_i,
+    // Only the valid bit is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input realign_t ted_lms_realign_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][GainW-1:0] rxf_lms_gain_i,
     // Ages below the first regressor age are not read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -98,21 +102,49 @@ module lor_lms
     end
   end
 
+  // Realignment
+  // The cancellers shift at the edge that ends window C + 3, so no write-back
+  // may land in windows C + 3 and C + 4. Qualify is already low there, and
+  // window writes read in C + 2 and C + 3 wait a round.
+  localparam int unsigned ShiftLast = RealignShiftDelay - 1;
+  localparam int unsigned HoldFirst = RealignShiftDelay - RealignBlockBefore;
+
+  logic [ShiftLast:1] realign_q;
+  logic realign_hold_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      realign_q <= '0;
+    end else if (tb_i.run && tb_i.win_edge) begin
+      realign_q <= (realign_q << 1) | ShiftLast'(ted_lms_realign_i.valid);
+    end
+  end
+
+  assign realign_hold_write = |realign_q[ShiftLast:HoldFirst];
+
   // Restart clear
-  // The round after the restart window writes 0 to every adapted tap.
+  // The first round that starts after window W + 3 of the restart writes 0 to
+  // every adapted tap. A shift sent before the restart has its new code held
+  // in W at the latest, so its edge ends W + 3 and comes before every clear
+  // write.
+  localparam int unsigned ClearDelay = RealignShiftDelay - 1;
+
+  logic [ClearDelay:1] restart_q;
   logic restart_pending_q;
   logic clear_round_q;
   logic clear_s1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      restart_q <= '0;
       restart_pending_q <= 1'b0;
       clear_round_q <= 1'b0;
     end else if (tb_i.run && tb_i.win_edge) begin
+      restart_q <= (restart_q << 1) | ClearDelay'(seq_lms_restart_i);
       if (tb_i.phase == PhaseW'(SymsPerRound - 1)) begin
         restart_pending_q <= 1'b0;
-        clear_round_q <= restart_pending_q | seq_lms_restart_i;
-      end else if (seq_lms_restart_i) begin
+        clear_round_q <= restart_pending_q | restart_q[ClearDelay];
+      end else if (restart_q[ClearDelay]) begin
         restart_pending_q <= 1'b1;
       end
     end
@@ -138,6 +170,7 @@ module lor_lms
       .rst_ni(rst_ni),
       .run_i(tb_i.run),
       .round_pos_i(round_pos),
+      .hold_write_i(realign_hold_write),
       .cfg_i(cfg_i),
       .csr_lms_coef_req_i(csr_lms_coef_req_i),
       .lms_csr_coef_rsp_o(lms_csr_coef_rsp_o),

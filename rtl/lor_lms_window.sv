@@ -13,6 +13,7 @@ module lor_lms_window
 
     input logic run_i,
     input logic [RoundW-1:0] round_pos_i,
+    input logic hold_write_i,
     // Only the reference pair and the pair map are used
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg_i,
@@ -213,7 +214,9 @@ module lor_lms_window
   logic pending_q;
   logic match;
 
-  assign match = pending_q & run_i & (round_pos_i == round_q);
+  // A write waits for the next round while its write-back would land next to a
+  // canceller shift
+  assign match = pending_q & run_i & (round_pos_i == round_q) & ~(write_q & hold_write_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

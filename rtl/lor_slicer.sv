@@ -17,6 +17,7 @@ module lor_slicer
     input csr_cfg_t cfg_i,
     input seq_state_e seq_slc_state_i,
     input loop_ctrl_t seq_slc_loop_i,
+    input realign_t ted_slc_realign_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][SoftW-1:0] ffe_slc_soft_s8_i,
     input logic [NumPairs-1:0] rxf_slc_clip_block_i,
@@ -113,6 +114,34 @@ module lor_slicer
     end
   end
 
+  // Realignment block
+  // Qualify drops in windows C + 2 to C + 44 of a realignment held in window
+  // C. The valid bit is delayed to C + 1 and then loads the window count.
+  localparam int unsigned BlockLead = RealignShiftDelay - RealignBlockBefore;
+  localparam int unsigned BlockDelayW = BlockLead - 1;
+  localparam int unsigned BlockWindows = RealignBlockBefore + RealignBlockAfter + 1;
+  localparam int unsigned BlockCountW = $clog2(BlockWindows + 1);
+
+  logic [BlockDelayW-1:0] realign_delay_q;
+  logic [BlockCountW-1:0] realign_count_q;
+  logic realign_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      realign_delay_q <= '0;
+      realign_count_q <= '0;
+    end else if (tb_i.win_edge) begin
+      realign_delay_q <= BlockDelayW'({realign_delay_q, ted_slc_realign_i.valid});
+      if (realign_delay_q[BlockDelayW-1]) begin
+        realign_count_q <= BlockCountW'(BlockWindows);
+      end else if (realign_count_q != '0) begin
+        realign_count_q <= realign_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign realign_block = realign_count_q != '0;
+
   // DFE tap registers
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_q;
   logic [NumPairs-1:0][DfeTaps-1:0] tap_wen;
@@ -181,7 +210,7 @@ module lor_slicer
     );
 
     assign slc_all_qualify_o[p] = slc_all_out_s9_o[p].qualify && !rxf_slc_clip_block_i[p] &&
-        !seq_slc_loop_i.hold;
+        !seq_slc_loop_i.hold && !realign_block;
   end
 
 endmodule

@@ -20,8 +20,8 @@ depth 15
 smtbmc yices
 
 [script]
-read_slang -DLOR_REDUCED -DFORMAL --top lor_lms_readback_top lor_pkg.sv lor_lms_slot_pkg.sv lor_booth_mul.sv lor_lms_adder.sv lor_lms_update.sv lor_lms_lane.sv lor_lms_dfe_lane.sv lor_lms_window.sv lor_lms.sv lor_lms_coef_chk.sv lor_lms_window_chk.sv lor_lms_coef_bind.sv lor_lms_readback_top.sv
-prep -top lor_lms_readback_top
+read_slang -DLOR_REDUCED -DFORMAL --top lor_lms_formal_top lor_pkg.sv lor_lms_slot_pkg.sv lor_booth_mul.sv lor_lms_adder.sv lor_lms_update.sv lor_lms_lane.sv lor_lms_dfe_lane.sv lor_lms_window.sv lor_lms.sv lor_lms_coef_chk.sv lor_lms_window_chk.sv lor_lms_coef_bind.sv lor_lms_formal_top.sv
+prep -top lor_lms_formal_top
 cutpoint lor_lms_update*/w:next_sat
 setattr -unset keep
 
@@ -38,4 +38,4 @@ setattr -unset keep
 ../../rtl/chk/lor_lms_coef_chk.sv
 ../../rtl/chk/lor_lms_window_chk.sv
 ../../rtl/chk/lor_lms_coef_bind.sv
-lor_lms_readback_top.sv
+../lor_lms_formal_top.sv

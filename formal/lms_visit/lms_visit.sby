@@ -16,8 +16,8 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DLOR_REDUCED -DFORMAL --top lor_lms_visit_top lor_pkg.sv lor_lms_slot_pkg.sv lor_booth_mul.sv lor_lms_adder.sv lor_lms_update.sv lor_lms_lane.sv lor_lms_dfe_lane.sv lor_lms_window.sv lor_lms.sv lor_lms_chk.sv lor_lms_bind.sv lor_lms_visit_top.sv
-prep -top lor_lms_visit_top
+read_slang -DLOR_REDUCED -DFORMAL --top lor_lms_formal_top lor_pkg.sv lor_lms_slot_pkg.sv lor_booth_mul.sv lor_lms_adder.sv lor_lms_update.sv lor_lms_lane.sv lor_lms_dfe_lane.sv lor_lms_window.sv lor_lms.sv lor_lms_chk.sv lor_lms_bind.sv lor_lms_formal_top.sv
+prep -top lor_lms_formal_top
 setattr -unset keep
 
 [files]
@@ -32,4 +32,4 @@ setattr -unset keep
 ../../rtl/lor_lms.sv
 ../../rtl/chk/lor_lms_chk.sv
 ../../rtl/chk/lor_lms_bind.sv
-lor_lms_visit_top.sv
+../lor_lms_formal_top.sv

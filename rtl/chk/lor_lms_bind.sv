@@ -6,6 +6,7 @@ bind lor_lms lor_lms_chk u_lms_chk (
     .cfg_i(cfg_i),
     .seq_lms_group_i(seq_lms_group_i),
     .seq_lms_restart_i(seq_lms_restart_i),
+    .ted_lms_realign_i(ted_lms_realign_i),
     .csr_lms_coef_req_i(csr_lms_coef_req_i),
     .afe_lms_txline_s0_i(afe_lms_txline_s0_i),
     .ffe_lms_xline_s6_i(ffe_lms_xline_s6_i),

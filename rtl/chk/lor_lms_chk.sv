@@ -17,8 +17,9 @@ module lor_lms_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_i,
     input logic seq_lms_restart_i,
-    // Only the write requests are watched here
+    // Only the valid bit and the write requests are watched here
     /* verilator lint_off UNUSEDSIGNAL */
+    input realign_t ted_lms_realign_i,
     input coef_req_t csr_lms_coef_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_lms_txline_s0_i,
@@ -46,22 +47,13 @@ module lor_lms_chk
 );
 
 `ifndef FORMAL
-  // Assertions are disabled through a copy of the reset, because Verilator
-  // reports rst_ni as a synchronous net when disable iff names it directly.
-  // They also wait for the first reset, because the state holds random values
-  // before it.
-  bit   reset_seen;
   logic in_reset;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign in_reset = !rst_ni || !reset_seen;
+  lor_chk_reset_seen u_reset_seen (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_reset_o(in_reset)
+  );
 `endif
 
   localparam int unsigned RoundLen = SlotsPerSym * SymsPerRound;
@@ -242,11 +234,26 @@ module lor_lms_chk
 
   assign tap_visit = tb_i.run ? tap_slot & tap_match : '0;
 
+  // Realignment, held in window C + k in bit k
+  logic [RealignShiftDelay:1] realign_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      realign_q <= '0;
+    end else if (tb_i.run && tb_i.win_edge) begin
+      realign_q <= (realign_q << 1) | RealignShiftDelay'(ted_lms_realign_i.valid);
+    end
+  end
+
   // Restart clear
-  // The round that starts with the first phase-0 window after the restart
-  // window writes 0 to every tap that is not fixed.
+  // The round that starts with the first phase-0 window after window W + 3 of
+  // the restart writes 0 to every tap that is not fixed. For that window R the
+  // wait loaded at the edge that ends W is R - W - 2 = 5 - ((W + 3) mod 4).
+  localparam int unsigned ClearWaitW = 3;
+  localparam int unsigned ClearMargin = 3;
+
   logic clear_armed_q;
-  logic [1:0] clear_wait_q;
+  logic [ClearWaitW-1:0] clear_wait_q;
   logic [2:0] clear_left_q;
   logic clear_now;
 
@@ -259,12 +266,10 @@ module lor_lms_chk
       if (clear_left_q != '0) begin
         clear_left_q <= clear_left_q - 1'b1;
       end
-      if (seq_lms_restart_i && tb_i.phase == PhaseW'(SymsPerRound - 1)) begin
-        clear_armed_q <= 1'b0;
-        clear_left_q  <= 3'(SymsPerRound);
-      end else if (seq_lms_restart_i) begin
+      if (seq_lms_restart_i) begin
         clear_armed_q <= 1'b1;
-        clear_wait_q  <= 2'(SymsPerRound - 2) - 2'(tb_i.phase);
+        clear_wait_q <= ClearWaitW'(SymsPerRound + 1) -
+            ClearWaitW'(PhaseW'(tb_i.phase + PhaseW'(ClearMargin)));
       end else if (clear_armed_q && clear_wait_q == '0) begin
         clear_armed_q <= 1'b0;
         clear_left_q  <= 3'(SymsPerRound);
@@ -415,6 +420,20 @@ module lor_lms_chk
         lms_slc_wen_o[lane] |-> $past(tb_i.run, 3) && $past(tb_i.slot, 3) == tb_i.slot)
     else $error("DFE write without a read on lane %0d", lane);
   end
+  // verilog_format: on
+
+  // No write-back of any kind lands in windows C + 3 and C + 4, next to the
+  // canceller shift at the edge that ends C + 3
+  logic shift_near;
+  logic any_wen;
+
+  assign shift_near = realign_q[RealignShiftDelay-1] || realign_q[RealignShiftDelay];
+  assign any_wen = (|lms_ec_wen_o) || (|lms_nx_wen_o) || (|lms_ffe_wen_o) || (|lms_slc_wen_o);
+
+  // verilog_format: off
+  a_no_write_at_shift :
+  assert property (@(posedge clk_i) disable iff (in_reset) shift_near |-> !any_wen)
+  else $error("write-back next to a canceller shift");
   // verilog_format: on
 `endif
 

@@ -4,7 +4,8 @@
 // records the word its owner presents in the tap's first slot from the third
 // cycle of the request on, and then holds the response to that word and
 // cycle. A write must appear on the tap's own update port three cycles after
-// that slot.
+// that slot, where a write skips the slots in windows C + 2 and C + 3 of a
+// realignment.
 module lor_lms_coef_chk
   import lor_pkg::*;
 (
@@ -14,6 +15,7 @@ module lor_lms_coef_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
+    input realign_t ted_lms_realign_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input coef_req_t csr_lms_coef_req_i,
     input coef_rsp_t lms_csr_coef_rsp_o,
@@ -32,20 +34,13 @@ module lor_lms_coef_chk
 );
 
 `ifndef FORMAL
-  // Checks wait for the first reset, because the state holds random values
-  // before it
-  bit   reset_seen;
   logic in_reset;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign in_reset = !rst_ni || !reset_seen;
+  lor_chk_reset_seen u_reset_seen (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_reset_o(in_reset)
+  );
 `endif
 
   localparam int unsigned RoundLen = SlotsPerSym * SymsPerRound;
@@ -57,6 +52,7 @@ module lor_lms_coef_chk
   localparam int unsigned ErrorDone = 2;
   localparam int unsigned ReadBound = 16;
   localparam int unsigned WriteBound = 17;
+  localparam int unsigned CarryBound = WriteBound + RoundLen;
 
   typedef enum logic [2:0] {
     KindNone,
@@ -224,14 +220,34 @@ module lor_lms_coef_chk
 
   assign tap_round = place.round;
 
+  // Windows C + 2 and C + 3 of a realignment, in which writes wait a round
+  logic [RealignShiftDelay-1:1] realign_q;
+  logic write_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      realign_q <= '0;
+    end else if (tb_i.run && tb_i.win_edge) begin
+      realign_q <= (realign_q << 1) | (RealignShiftDelay - 1)'(ted_lms_realign_i.valid);
+    end
+  end
+
+  assign write_held = write_q &&
+      (|realign_q[RealignShiftDelay-1:RealignShiftDelay-RealignBlockBefore]);
+
   logic [RoundW-1:0] round_pos;
+  logic tap_turn;
   logic in_slot;
+  logic carried;
+  logic carried_q;
   logic mapped;
 
   assign round_pos = RoundW'(SlotsPerSym * tb_i.phase + tb_i.slot);
   assign mapped = target_q.kind != KindNone && !refused_q;
-  assign in_slot = busy_q && mapped && !seen_q && age_q >= AgeW'(FirstSlot) && tb_i.run &&
+  assign tap_turn = busy_q && mapped && !seen_q && age_q >= AgeW'(FirstSlot) && tb_i.run &&
       round_pos == tap_round;
+  assign in_slot = tap_turn && !write_held;
+  assign carried = tap_turn && write_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,6 +260,7 @@ module lor_lms_coef_chk
       seen_q <= 1'b0;
       slot_age_q <= '0;
       word_q <= '0;
+      carried_q <= 1'b0;
     end else begin
       if (accept) begin
         busy_q <= 1'b1;
@@ -256,6 +273,7 @@ module lor_lms_coef_chk
         target_q <= request_target;
         age_q <= AgeW'(1);
         seen_q <= 1'b0;
+        carried_q <= 1'b0;
       end else if (busy_q) begin
         if (lms_csr_coef_rsp_o.done) begin
           busy_q <= 1'b0;
@@ -263,6 +281,9 @@ module lor_lms_coef_chk
         if (age_q != '1) begin
           age_q <= age_q + 1'b1;
         end
+      end
+      if (carried) begin
+        carried_q <= 1'b1;
       end
       if (in_slot) begin
         seen_q <= 1'b1;
@@ -288,7 +309,7 @@ module lor_lms_coef_chk
   assign write_ok = seen_q && age_q == slot_age_q + AgeW'(WriteDone) &&
       !lms_csr_coef_rsp_o.err && port_wen && port_word == written;
   assign error_ok = age_q == AgeW'(ErrorDone) && lms_csr_coef_rsp_o.err;
-  assign within_bound = age_q <= AgeW'(write_q ? WriteBound : ReadBound);
+  assign within_bound = age_q <= AgeW'(!write_q ? ReadBound : carried_q ? CarryBound : WriteBound);
 
 `ifdef FORMAL
   always @(posedge clk_i) begin

@@ -157,10 +157,31 @@ def step_shift(group, mu, gain):
     return min(max(mu + gain_exponent(gain), 0), MU_LIMIT)
 
 
+# Realignment held in window C: the cancellers shift at the edge into
+# S = C + 4, qualify is low from S - 2 to S + 40, and a window write whose slot
+# lies in S - 2 or S - 1 waits a round
+REALIGN_SHIFT = 4
+REALIGN_BEFORE = 2
+REALIGN_AFTER = 40
+
+
+def realign_blocked(window, realignments):
+    return any(c + REALIGN_SHIFT - REALIGN_BEFORE <= window <= c + REALIGN_SHIFT + REALIGN_AFTER
+               for c in realignments)
+
+
+def write_held(window, realignments):
+    return any(c + REALIGN_SHIFT - REALIGN_BEFORE <= window < c + REALIGN_SHIFT
+               for c in realignments)
+
+
 # Restart clear
 def clear_round(restart_window):
-    """The four windows whose write-backs write 0 after a restart window."""
-    first = (restart_window // 4 + 1) * 4
+    """The four windows whose write-backs write 0 after a restart window W.
+
+    The round is the first one that starts after window W + 3, so a canceller
+    shift sent before the restart has taken place before its first write."""
+    first = ((restart_window + 3) // 4 + 1) * 4
     return range(first, first + 4)
 
 
@@ -174,7 +195,7 @@ FIRST_SLOT = 3
 READ_DONE = 2
 WRITE_DONE = 3
 ERROR_DONE = 2
-WINDOW_BOUND = {"read": 16, "write": 17}
+WINDOW_BOUND = {"read": 16, "write": 17, "carried": 29}
 
 
 def window_key(index, pair_map):

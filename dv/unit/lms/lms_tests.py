@@ -21,6 +21,8 @@ CFG_PAIR_MAP_FROM_TOP = 28
 # coef_req_t is req, write, index, wdata and coef_rsp_t is done, err, rdata
 REQ_W = 47
 INDEX_W = 13
+# realign_t is valid, forward, restore
+REALIGN_VALID_BIT = 2
 
 m.configure(os.environ.get("LOR_LMS_SIZE", "reduced"))
 
@@ -60,6 +62,8 @@ class Scenario:
     windows = 120
     enable_prob = 0.9
     qualify_prob = 0.9
+    # Windows C that hold a realignment
+    realignments = ()
 
     def mu(self, rng, group):
         return rng.choice([0, 1, 2, 3, rng.randrange(4, 12), rng.randrange(12, 32)])
@@ -120,6 +124,7 @@ class Bench:
         self.gain = [256] * m.NUM_PAIRS
         self.pair_map = [0, 1, 2, 3]
         self.restart = False
+        self.realign_word = 0
         self.clear_windows = set()
         self.window = -1
         self.total = 3 * (scenario.windows + 1) + 3
@@ -150,6 +155,13 @@ class Bench:
             self.dec_hist[p] = [rng.randrange(2)] + self.dec_hist[p][:-1]
             self.err[p] = sc.err(rng)
             self.qualify[p] = int(rng.random() < sc.qualify_prob)
+        # The slicer holds qualify low around a realignment
+        if m.realign_blocked(window, sc.realignments):
+            self.qualify = [0] * m.NUM_PAIRS
+            self.stats["realign_blocked"] += 1
+        self.realign_word = rng.randrange(1 << REALIGN_VALID_BIT)
+        if window in sc.realignments:
+            self.realign_word |= 1 << REALIGN_VALID_BIT
         for g in m.GROUPS:
             self.ctrl[g] = (int(rng.random() < sc.enable_prob), sc.mu(rng, g), sc.leak(rng, g))
         self.ref_pair = sc.ref_pair(rng, window)
@@ -181,6 +193,7 @@ class Bench:
                            (pack(self.pair_map, 2) << (cfg_w - CFG_PAIR_MAP_FROM_TOP)))
         dut.rxf_lms_gain_i.value = pack(self.gain, GAIN_W)
         dut.seq_lms_restart_i.value = int(self.restart)
+        dut.ted_lms_realign_i.value = self.realign_word
 
     def regressor(self, tap):
         if tap.kind == "ffe":
@@ -277,11 +290,20 @@ class Bench:
             self.stats["refused"] += 1
         else:
             slot = cycle + m.FIRST_SLOT
-            while self.slot_of(slot) != (True, tap.round_pos):
+            carried = False
+            while True:
+                if self.slot_of(slot) == (True, tap.round_pos):
+                    if not (write and m.write_held(slot // 3 - 1, self.sc.realignments)):
+                        break
+                    carried = True
                 slot += 1
+            if carried:
+                self.stats["write_carried"] += 1
+            if not write and m.write_held(slot // 3 - 1, self.sc.realignments):
+                self.stats["read_near_shift"] += 1
             access.update(slot=slot, done=slot + (m.WRITE_DONE if write else m.READ_DONE),
                           err=0)
-            bound = m.WINDOW_BOUND["write" if write else "read"]
+            bound = m.WINDOW_BOUND["carried" if carried else "write" if write else "read"]
             if access["done"] - cycle > bound:
                 self.errors.append(f"model: {tap} done {access['done'] - cycle} > {bound}")
         self.access = access
@@ -394,6 +416,12 @@ class Bench:
                         tap, decide, value)
                 self.window_slot(cycle)
         self.dut._log.info("model events: %s", dict(sorted(self.stats.items())))
+        # Nothing lands next to a canceller shift, in windows C + 3 and C + 4
+        shift_windows = {c + m.REALIGN_SHIFT + d for c in self.sc.realignments for d in (-1, 0)}
+        for tap, cycles in self.writes.items():
+            for cycle in cycles:
+                if cycle // 3 - 1 in shift_windows:
+                    self.errors.append(f"cycle {cycle}: {tap} written next to a shift")
         assert not self.errors, f"{len(self.errors)} mismatches, first: " + "; ".join(
             self.errors[:8])
 
@@ -664,3 +692,39 @@ async def restart_clear(dut):
     left = [t for t in bench.taps if bench.regs[t] != 0 and not t.fixed(bench.ref_pair) and
             t not in bench.window_written]
     assert not left, f"taps not cleared: {left[:5]}"
+
+
+class Realignments(WindowTraffic):
+    """Window traffic and restarts around realignments.
+
+    The first two realignments come nineteen windows apart, the closest the
+    follower allows. Restarts fall in the window of a realignment and up to three
+    windows after it in every round phase, the latest shift a restart can
+    meet. Writes are preferred near a realignment so that many of them wait a
+    round."""
+
+    windows = 700
+    enable_prob = 0.8
+    qualify_prob = 0.8
+    realignments = (19, 40) + tuple(range(63, 680, 23))
+    restart_windows = (86, 133, 180, 227, 270, 319, 363, 410, 457, 500, 547, 594)
+
+    def restart(self, rng, window):
+        return window in self.restart_windows
+
+    def access(self, rng, bench):
+        near = any(c - 4 <= bench.window <= c + 3 for c in self.realignments)
+        if near and rng.random() < 0.9:
+            bench.stats["access_near_shift"] += 1
+            tap = rng.choice(bench.taps)
+            write = rng.random() < 0.75 and not m.refused(tap, bench.ref_pair)
+            return self.tap_access(rng, bench, tap, write)
+        return super().access(rng, bench)
+
+
+@cocotb.test()
+async def window_realign(dut):
+    bench = Bench(dut, Realignments(), seed=11)
+    await bench.run()
+    bench.require("write_carried", "read_near_shift", "realign_blocked",
+                  "write_over_update", "write_in_clear", "clear")

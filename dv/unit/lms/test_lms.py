@@ -6,12 +6,12 @@ RTL = lorsim.SRC_ROOT / "rtl"
 SOURCES = [RTL / name for name in (
     "lor_pkg.sv", "lor_lms_slot_pkg.sv", "lor_booth_mul.sv", "lor_lms_adder.sv", "lor_lms_update.sv",
     "lor_lms_lane.sv", "lor_lms_dfe_lane.sv", "lor_lms_window.sv", "lor_lms.sv",
-    "chk/lor_lms_chk.sv", "chk/lor_lms_coef_chk.sv", "chk/lor_lms_window_chk.sv",
-    "chk/lor_lms_bind.sv", "chk/lor_lms_coef_bind.sv")]
+    "chk/lor_chk_reset_seen.sv", "chk/lor_lms_chk.sv", "chk/lor_lms_coef_chk.sv",
+    "chk/lor_lms_window_chk.sv", "chk/lor_lms_bind.sv", "chk/lor_lms_coef_bind.sv")]
 
 TESTS = ["random_updates", "saturation_and_halves", "leak_toward_zero", "skip_unqualified",
          "every_tap_once_per_round", "gain_normalization", "window_collisions",
-         "window_frozen_groups", "window_unqualified", "restart_clear"]
+         "window_frozen_groups", "window_unqualified", "restart_clear", "window_realign"]
 
 
 def run(size, testcase):

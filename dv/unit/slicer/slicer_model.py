@@ -18,6 +18,18 @@ LAT_OUT = 11
 SWITCH_WINDOW = 24
 SKEW_MAX = 12
 
+# Realignment held in window C: the shift window is S = C + 4 and qualify is
+# low from S - 2 to S + 40
+REALIGN_SHIFT = 4
+REALIGN_BEFORE = 2
+REALIGN_AFTER = 40
+
+
+def realign_blocked(window, realignments):
+    """Whether any realignment's qualify block covers the window."""
+    return any(c + REALIGN_SHIFT - REALIGN_BEFORE <= window <= c + REALIGN_SHIFT + REALIGN_AFTER
+               for c in realignments)
+
 
 def sat(value, width):
     return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))

@@ -8,8 +8,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from slicer_model import (AGC, ANNOUNCE_LEAD, COEF_W, DATA, DATA_MODE, DFE, DFE_LANES, DFE_TAPS,
                           ECHO, EXPORT, FFE, IDLE, LAT_OUT, NEXT, NUM_PAIRS, QUIET, REFRESH,
-                          SKEW_MAX, SOFT_W, TRAINING, DfeTaps, SlicerModel, rnd, sat,
-                          to_signed)
+                          SKEW_MAX, SOFT_W, TRAINING, DfeTaps, SlicerModel, realign_blocked,
+                          rnd, sat, to_signed)
 
 FIELDS = [("soft", "out_soft_o", SOFT_W), ("unreduced", "out_unreduced_o", SOFT_W),
           ("rebuilt", "out_rebuilt_o", SOFT_W), ("err", "out_err_o", SOFT_W),
@@ -31,6 +31,7 @@ class Scenario:
         self.threshold = [threshold] * self.windows
         self.skews = [list(skews) for _ in states]
         self.writes = {}
+        self.realignments = set()
 
     def preload(self, rng, first_window, tap_range):
         """Write every DFE tap once through the update port, in four windows."""
@@ -70,6 +71,8 @@ class Bench:
         self.errors = []
         self.seen = []
         self.mode_count = {}
+        self.block_count = [0, 0]
+        self.qualify_seen = {}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -86,8 +89,8 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk_i, 10, "ns").start())
         dut.rst_ni.value = 0
         for name in ("tb_slot_i", "tb_phase_i", "tb_win_edge_i", "tb_run_i", "cfg_skew_i",
-                     "cfg_impulse_threshold_i", "seq_state_i", "seq_hold_i", "soft_i",
-                     "clip_block_i", "coef_i", "wen_i"):
+                     "cfg_impulse_threshold_i", "seq_state_i", "seq_hold_i", "realign_valid_i",
+                     "soft_i", "clip_block_i", "coef_i", "wen_i"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
@@ -104,6 +107,7 @@ class Bench:
         dut.cfg_impulse_threshold_i.value = sc.threshold[w] if live else 0
         dut.seq_state_i.value = sc.state[w] if live else IDLE
         dut.seq_hold_i.value = sc.hold[w] if live else 0
+        dut.realign_valid_i.value = int(window in sc.realignments)
         dut.soft_i.value = pack(sc.soft[w] if live else [0] * NUM_PAIRS, SOFT_W)
         dut.clip_block_i.value = pack(sc.clip[w] if live else [0] * NUM_PAIRS, 1)
         writes = sc.writes.get((window, slot), {})
@@ -123,8 +127,13 @@ class Bench:
                 self.compare(f"window {window} pair {p} {key}", exp[key], seen)
             seen_hist = [(hist >> (p * DFE_TAPS + k)) & 1 for k in range(DFE_TAPS)]
             self.compare(f"window {window} pair {p} dec_hist", exp["dec_hist"], seen_hist)
-            exp_q = exp["qualify"] & (1 - sc.clip[window][p]) & (1 - sc.hold[window])
+            blocked = realign_blocked(window, sc.realignments)
+            exp_q = (exp["qualify"] & (1 - sc.clip[window][p]) & (1 - sc.hold[window]) &
+                     (1 - blocked))
             self.compare(f"window {window} pair {p} slc_all_qualify", exp_q, (qualify >> p) & 1)
+            self.qualify_seen[(window, p)] = (qualify >> p) & 1
+            if exp["qualify"] and not sc.clip[window][p] and not sc.hold[window]:
+                self.block_count[blocked] += 1
             key = (exp["mode"], exp["qualify"], exp["impulse"])
             self.mode_count[key] = self.mode_count.get(key, 0) + 1
             self.seen.append((window - 9, p, {k: field(values[port], p, width, k in SIGNED_FIELDS)
@@ -390,3 +399,36 @@ async def rebuild_against_precoder(dut):
         elif n >= states.index(FFE) - 8 + DFE_TAPS:
             assert out["rebuilt"] == sent[p][n], f"pair {p} index {n}: training decision wrong"
     assert checked >= 4 * 250, f"only {checked} rebuilt symbols checked"
+
+
+@cocotb.test()
+async def realign_block(dut):
+    """Qualify is low in windows C + 2 to C + 44 of every realignment held in window C.
+
+    One realignment stands alone and two pairs of them come 19 windows apart,
+    the closest the follower allows, so their blocks overlap."""
+    rng = random.Random(61)
+    plan = [(IDLE, 6), (ECHO, 10), (FFE, 250), (EXPORT, 10), (DATA, 150)]
+    states = states_from(plan)
+    sc = Scenario(states, skews=(0, 4, 8, 12))
+    sc.preload(rng, 0, [64, 64, 64, 64])
+    alone = 30
+    sc.realignments = {alone, 120, 139, 250, 269, 330}
+    for w in range(len(states)):
+        for p in range(NUM_PAIRS):
+            sc.soft[w][p] = rng.choice((-512, 512)) + rng.randrange(-300, 300)
+            if w > 100:
+                sc.clip[w][p] = int(rng.random() < 0.05)
+        if w > 100:
+            sc.hold[w] = int(rng.random() < 0.05)
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 1, 0): 4 * 200, (DATA_MODE, 1, 0): 4 * 50})
+    assert bench.block_count[1] >= 4 * 150, f"only {bench.block_count[1]} errors blocked"
+    assert bench.block_count[0] >= 4 * 150, f"only {bench.block_count[0]} errors passed"
+    # The edges of the lone block, from the shift window S = C + 4 of the specification
+    shift = alone + 4
+    for window, want in ((shift - 3, 1), (shift - 2, 0), (shift + 40, 0), (shift + 41, 1)):
+        for p in range(NUM_PAIRS):
+            seen = bench.qualify_seen[(window, p)]
+            assert seen == want, f"window {window} pair {p}: qualify {seen}, expected {want}"

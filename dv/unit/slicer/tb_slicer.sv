@@ -12,6 +12,7 @@ module tb_slicer
     input logic [ErrW-1:0] cfg_impulse_threshold_i,
     input logic [3:0] seq_state_i,
     input logic seq_hold_i,
+    input logic realign_valid_i,
     input logic [NumPairs-1:0][SoftW-1:0] soft_i,
     input logic [NumPairs-1:0] clip_block_i,
     output logic [NumPairs-1:0][SoftW-1:0] out_soft_o,
@@ -34,6 +35,7 @@ module tb_slicer
   timebase_t tb;
   csr_cfg_t cfg;
   loop_ctrl_t loop;
+  realign_t realign;
   slicer_out_t [NumPairs-1:0] out;
 
   always_comb begin
@@ -47,6 +49,8 @@ module tb_slicer
     cfg.impulse_threshold = cfg_impulse_threshold_i;
     loop = '0;
     loop.hold = seq_hold_i;
+    realign = '0;
+    realign.valid = realign_valid_i;
   end
 
   lor_slicer u_slicer (
@@ -56,6 +60,7 @@ module tb_slicer
       .cfg_i(cfg),
       .seq_slc_state_i(seq_state_e'(seq_state_i)),
       .seq_slc_loop_i(loop),
+      .ted_slc_realign_i(realign),
       .ffe_slc_soft_s8_i(soft_i),
       .rxf_slc_clip_block_i(clip_block_i),
       .slc_all_out_s9_o(out),

@@ -1,5 +1,5 @@
-// Formal harness of the coefficient window proof: free operands and requests
-module lor_lms_readback_top
+// Formal harness of the lor_lms proofs: free operands, requests held as lor_csr holds them
+module lor_lms_formal_top
   import lor_pkg::*;
 (
     input logic clk_i,
@@ -10,6 +10,7 @@ module lor_lms_readback_top
     input csr_cfg_t cfg_i,
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_i,
     input logic seq_lms_restart_i,
+    input realign_t ted_lms_realign_i,
     input logic [NumPairs-1:0][GainW-1:0] rxf_lms_gain_i,
     input logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_lms_txline_s0_i,
     input logic [NumPairs-1:0][FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_i,
@@ -64,6 +65,7 @@ module lor_lms_readback_top
   assign tb.slot = slot_q;
   assign tb.phase = phase_q;
 
+  // Time base invariants, which induction must be told
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assert (slot_q != 2'd3);
@@ -92,7 +94,7 @@ module lor_lms_readback_top
     end
   end
 
-  // Only the window's write-backs are checked
+  // The checkers watch the write ports inside lor_lms
   /* verilator lint_off PINCONNECTEMPTY */
   lor_lms u_lms (
       .clk_i(clk_i),
@@ -101,6 +103,7 @@ module lor_lms_readback_top
       .cfg_i(cfg_i),
       .seq_lms_group_i(seq_lms_group_i),
       .seq_lms_restart_i(seq_lms_restart_i),
+      .ted_lms_realign_i(ted_lms_realign_i),
       .rxf_lms_gain_i(rxf_lms_gain_i),
       .afe_lms_txline_s0_i(afe_lms_txline_s0_i),
       .ffe_lms_xline_s6_i(ffe_lms_xline_s6_i),
