@@ -4,7 +4,9 @@
 // drive the strobe and the time base of every unit. At each window edge we
 // capture the ADC words and PCS controls and shift the four transmit delay
 // lines. On the way out each physical pair passes its own deskew FIFO, and the
-// read side applies the pair map and the polarity flip.
+// read side applies the pair map and the polarity flip. In the master role a
+// realignment drops or pads one symbol on the way in, and the read side makes
+// up for a padded one with a second read in slot 1.
 module lor_afe_if
   import lor_pkg::*;
 (
@@ -15,6 +17,10 @@ module lor_afe_if
     input logic [NumPairs-1:0][TxW-1:0] pcs_tx_i,
     input logic pcs_lpi_i,
     input logic pcs_data_start_i,
+    // The restore flag only matters to the cancellers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input realign_t ted_afe_realign_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only the skew, pair map and polarity fields are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg_i,
@@ -24,8 +30,8 @@ module lor_afe_if
     output logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] afe_all_txline_s0_o,
     output logic afe_seq_lpi_s0_o,
     output logic afe_seq_data_start_s0_o,
-    // The PCS takes the soft value, decision and erasure, the rest of the
-    // slicer record goes to other units
+    // The PCS takes the soft value and decision, the rest of the slicer record
+    // goes to other units
     /* verilator lint_off UNUSEDSIGNAL */
     input slicer_out_t [NumPairs-1:0] slc_afe_out_s9_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -168,14 +174,38 @@ module lor_afe_if
     assign afe_all_txline_s0_o[p] = line_q;
   end
 
+  // Realignment, delayed to the edge that ends the window holding index n_w
+  logic [RealignOutputDelay-1:0] drop_q;
+  logic [RealignOutputDelay-1:0] insert_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q   <= '0;
+      insert_q <= '0;
+    end else if (capture_edge_q) begin
+      drop_q <= {
+        drop_q[RealignOutputDelay-2:0], ted_afe_realign_i.valid && ted_afe_realign_i.forward
+      };
+      insert_q <= {
+        insert_q[RealignOutputDelay-2:0], ted_afe_realign_i.valid && !ted_afe_realign_i.forward
+      };
+    end
+  end
+
   // Deskew FIFOs
+  localparam deskew_entry_t Placeholder = '{soft_value: '0, dec: '0, erasure: 1'b1};
+
   logic [NumPairs-1:0] deskew_valid;
+  logic deskew_drop;
+  logic deskew_insert;
   logic [NumPairs-1:0][SkewW-1:0] deskew_depth;
   logic [NumPairs-1:0][SkewW-1:0] depth_q;
   logic started_q;
   logic deskew_align;
   logic [NumPairs-1:0] deskew_ready;
+  logic [NumPairs-1:0] deskew_surplus;
   logic deskew_read;
+  logic deskew_read_second;
   deskew_entry_t [NumPairs-1:0] deskew_head;
   // Levels are watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -184,28 +214,35 @@ module lor_afe_if
   logic [NumPairs-1:0][SkewW:0] deskew_count_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign deskew_drop   = drop_q[RealignOutputDelay-1];
+  assign deskew_insert = insert_q[RealignOutputDelay-1];
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_deskew
     deskew_entry_t entry;
 
     assign entry.soft_value = slc_afe_out_s9_i[p].soft_value;
     assign entry.dec = slc_afe_out_s9_i[p].dec;
-    assign entry.erasure = slc_afe_out_s9_i[p].erasure;
+    assign entry.erasure = 1'b0;
     assign deskew_valid[p] = slc_afe_out_s9_i[p].valid;
     assign deskew_depth[p] = (cfg_i.skew[p] > SkewW'(SkewMax)) ? SkewW'(SkewMax) : cfg_i.skew[p];
 
     lor_afe_deskew #(
-        .DataW(EntryW)
+        .DataW(EntryW),
+        .Placeholder(Placeholder)
     ) u_deskew (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .sample_i(slot_q == SlotW'(1)),
         .edge_i(deskew_edge_q[p]),
-        .write_i(deskew_valid[p]),
+        .write_i(deskew_valid[p] && !deskew_drop),
+        .placeholder_i(deskew_insert),
         .data_i(entry),
         .depth_i(deskew_depth[p]),
         .align_i(deskew_align),
         .read_i(deskew_read),
+        .read_second_i(deskew_read_second),
         .ready_o(deskew_ready[p]),
+        .surplus_o(deskew_surplus[p]),
         .data_o(deskew_head[p]),
         .fill_o(deskew_fill[p]),
         .count_o(deskew_count[p]),
@@ -226,8 +263,17 @@ module lor_afe_if
     end
   end
 
+  // PCS outputs
+  logic [NumPairs-1:0][SoftW-1:0] rx_soft_q;
+  logic [NumPairs-1:0][DecW-1:0] rx_dec_q;
+  logic [NumPairs-1:0] rx_erasure_q;
+  logic rx_valid_q;
+
+  // The second read follows a read at the edge when every pair still holds a
+  // surplus entry from that edge
   assign deskew_align = !started_q || deskew_depth != depth_q;
-  assign deskew_read  = &deskew_ready;
+  assign deskew_read = &deskew_ready;
+  assign deskew_read_second = slot_q == '0 && rx_valid_q && &deskew_surplus;
 
   // Pair map and polarity
   deskew_entry_t [NumPairs-1:0] lane_entry;
@@ -243,32 +289,27 @@ module lor_afe_if
     end
   end
 
-  // PCS outputs
-  logic [NumPairs-1:0][SoftW-1:0] rx_soft_q;
-  logic [NumPairs-1:0][DecW-1:0] rx_dec_q;
-  logic [NumPairs-1:0] rx_erasure_q;
-  logic rx_valid_q;
-
+  // Outputs keep the last symbol read through windows without a read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_soft_q <= '0;
       rx_dec_q <= '0;
       rx_erasure_q <= '0;
-    end else if (capture_edge_q) begin
+    end else if ((capture_edge_q && deskew_read) || deskew_read_second) begin
       for (int i = 0; i < NumPairs; i++) begin
-        rx_soft_q[i] <= deskew_read ? lane_entry[i].soft_value : '0;
-        rx_dec_q[i] <= deskew_read ? lane_entry[i].dec : '0;
-        rx_erasure_q[i] <= deskew_read && lane_entry[i].erasure;
+        rx_soft_q[i] <= lane_entry[i].soft_value;
+        rx_dec_q[i] <= lane_entry[i].dec;
+        rx_erasure_q[i] <= lane_entry[i].erasure;
       end
     end
   end
 
-  // Valid is a slot-0 pulse and clears again at the next edge
+  // Valid is a slot-0 pulse, with a second one in slot 1 after a second read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_valid_q <= 1'b0;
     end else begin
-      rx_valid_q <= strobe_q && deskew_read;
+      rx_valid_q <= (strobe_q && deskew_read) || deskew_read_second;
     end
   end
 

@@ -5,9 +5,10 @@ module lor_ffe
     input logic clk_i,
     input logic rst_ni,
     input timebase_t tb_i,
-    // Only REF_PAIR matters to the equalizers
+    // Only REF_PAIR and a backward realignment matter to the equalizers
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg_i,
+    input realign_t ted_ffe_realign_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][FfeInW-1:0] rxf_ffe_x_s6_i,
     output logic [NumPairs-1:0][SoftW-1:0] ffe_all_soft_s8_o,
@@ -23,6 +24,7 @@ module lor_ffe
         .rst_ni(rst_ni),
         .tb_i(tb_i),
         .cfg_ffe_ref_pair_i(cfg_i.ref_pair == PairIdxW'(p)),
+        .ted_ffe_backward_i(ted_ffe_realign_i.valid && !ted_ffe_realign_i.forward),
         .rxf_ffe_x_s6_i(rxf_ffe_x_s6_i[p]),
         .ffe_all_soft_s8_o(ffe_all_soft_s8_o[p]),
         .ffe_lms_xline_s6_o(ffe_lms_xline_s6_o[p]),

@@ -4,7 +4,8 @@
 // slot s every lane multiplies one tap of class s by its delay-line sample. We
 // keep the partial products in carry-save form through the three slots and
 // resolve y(n) in slot 1 of the next window, so the rounded soft value is
-// loaded at the window edge two windows after the input.
+// loaded at the window edge two windows after the input. After a backward
+// realignment the delay line closes the skipped symbol behind the main tap.
 module lor_ffe_pair
   import lor_pkg::*;
 (
@@ -15,6 +16,7 @@ module lor_ffe_pair
     input  timebase_t                                tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     cfg_ffe_ref_pair_i,
+    input  logic                                     ted_ffe_backward_i,
     input  logic      [      FfeInW-1:0]             rxf_ffe_x_s6_i,
     output logic      [       SoftW-1:0]             ffe_all_soft_s8_o,
     output logic      [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
@@ -69,14 +71,43 @@ module lor_ffe_pair
     return result;
   endfunction
 
-  // Delay line
+  // Backward realignment, delayed to the edge that moves the first word of
+  // the new alignment to the main tap
+  localparam int unsigned GapDelay = RealignFfeDelay - 1;
+
+  logic [GapDelay-1:0] gap_q;
+  logic gap_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '0;
+    end else if (tb_i.win_edge) begin
+      gap_q <= {gap_q[GapDelay-2:0], ted_ffe_backward_i};
+    end
+  end
+
+  assign gap_close = gap_q[GapDelay-1];
+
+  // Delay line. Closing the gap puts a zero behind the main tap and moves the
+  // older ages on by two.
   logic [FfeLineDepth-1:1][FfeInW-1:0] line_q;
+  logic [FfeLineDepth-1:1][FfeInW-1:0] line_next;
+
+  always_comb begin
+    line_next = {line_q[FfeLineDepth-2:1], rxf_ffe_x_s6_i};
+    if (gap_close) begin
+      line_next[FfeMainTap+1] = '0;
+      for (int unsigned a = FfeMainTap + 2; a < FfeLineDepth; a++) begin
+        line_next[a] = line_q[a-2];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_q <= '0;
     end else if (tb_i.win_edge) begin
-      line_q <= {line_q[FfeLineDepth-2:1], rxf_ffe_x_s6_i};
+      line_q <= line_next;
     end
   end
 

@@ -11,10 +11,13 @@ module lor_afe_if_chk
     input logic run_i,
     input logic [NumPairs-1:0][AdcW-1:0] adc_s0_i,
     input logic [NumPairs-1:0] deskew_valid_i,
+    input logic deskew_drop_i,
+    input logic deskew_insert_i,
     input logic [NumPairs-1:0][SkewW-1:0] deskew_depth_i,
     input logic deskew_align_i,
     input logic [NumPairs-1:0] deskew_ready_i,
     input logic deskew_read_i,
+    input logic deskew_read_second_i,
     input logic [NumPairs-1:0][SkewW-1:0] deskew_fill_i,
     input logic [NumPairs-1:0][SkewW-1:0] deskew_count_i,
     input logic [NumPairs-1:0][SkewW:0] deskew_count_next_i,
@@ -28,18 +31,16 @@ module lor_afe_if_chk
 
   // Checks start with the first reset, because the state and the reset
   // synchronizer hold random values before it
-  bit   reset_seen;
+  logic in_reset;
   logic active;
 
-  initial reset_seen = 1'b0;
+  lor_chk_reset_seen u_reset_seen (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_reset_o(in_reset)
+  );
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign active = rst_ni && reset_seen;
+  assign active = !in_reset;
 
   // Time base
   a_slot_range :
@@ -85,6 +86,30 @@ module lor_afe_if_chk
   assert property (@(posedge clk_i) disable iff (!active)
       strobe_i && deskew_read_i |-> &deskew_ready_i);
 
+  a_realign_one_way :
+  assert property (@(posedge clk_i) disable iff (!active) !(deskew_drop_i && deskew_insert_i));
+
+  // The second read follows exactly the edges with a read after which every
+  // pair holds at least depth + 2 entries
+  logic [NumPairs-1:0] surplus;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_surplus
+    assign surplus[p] = deskew_count_next_i[p] >= (SkewW + 1)'(deskew_depth_i[p]) + (SkewW + 1)'(2);
+  end
+
+  a_second_after_read :
+  assert property (@(posedge clk_i) disable iff (!active)
+      deskew_read_second_i |-> slot_i == '0 && rx_valid_i);
+
+  a_second_read :
+  assert property (@(posedge clk_i) disable iff (!active)
+      strobe_i |=> deskew_read_second_i == $past(
+      deskew_read_i && &surplus
+  ));
+
+  a_second_slot :
+  assert property (@(posedge clk_i) disable iff (!active) slot_i != '0 |-> !deskew_read_second_i);
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     a_depth_range :
     assert property (@(posedge clk_i) disable iff (!active) deskew_depth_i[p] <= SkewW'(SkewMax));
@@ -101,6 +126,12 @@ module lor_afe_if_chk
     a_no_overflow :
     assert property (@(posedge clk_i) disable iff (!active)
         strobe_i |-> deskew_count_next_i[p] <= (SkewW + 1)'(Entries));
+
+    // A backward realignment adds at most one entry above the depth, and the
+    // spare entry takes it
+    a_one_surplus :
+    assert property (@(posedge clk_i) disable iff (!active)
+        deskew_count_i[p] <= deskew_depth_i[p] + SkewW'(2));
 
     // Nothing is read that was never written
     a_count_within_fill :
@@ -130,20 +161,56 @@ module lor_afe_if_chk
   end
 
   // PCS outputs
-  a_valid_slot0 :
-  assert property (@(posedge clk_i) disable iff (!active) rx_valid_i |-> slot_i == '0);
+  a_valid_slot :
+  assert property (@(posedge clk_i) disable iff (!active)
+      rx_valid_i |-> slot_i == '0 || (slot_i == SlotW'(1) && $past(
+      rx_valid_i
+  ) && $past(
+      deskew_read_second_i
+  )));
 
   a_valid_from_read :
   assert property (@(posedge clk_i) disable iff (!active) strobe_i |=> rx_valid_i == $past(
       deskew_read_i
   ));
 
-  a_outputs_idle :
-  assert property (@(posedge clk_i) disable iff (!active)
-      slot_i == '0 && !rx_valid_i |-> rx_soft_i == '0 && rx_dec_i == '0 && rx_erasure_i == '0);
+  a_valid_from_second :
+  assert property (@(posedge clk_i) disable iff (!active) slot_i == '0 |=> rx_valid_i == $past(
+      deskew_read_second_i
+  ));
+
+  // An erasure is only ever the placeholder of a backward realignment, which
+  // leaves the FIFOs within SkewMax + 2 windows
+  localparam int unsigned PlaceholderLife = SkewMax + 2;
+  localparam int unsigned AgeW = $clog2(PlaceholderLife + 2);
+
+  logic [AgeW-1:0] insert_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_age_q <= AgeW'(PlaceholderLife + 1);
+    end else if (strobe_i) begin
+      if (deskew_insert_i) begin
+        insert_age_q <= '0;
+      end else if (insert_age_q <= AgeW'(PlaceholderLife)) begin
+        insert_age_q <= insert_age_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumPairs; i++) begin : g_lane
+    a_erasure_zero :
+    assert property (@(posedge clk_i) disable iff (!active)
+        rx_erasure_i[i] |-> rx_soft_i[i] == '0 && rx_dec_i[i] == '0);
+
+    a_erasure_placeholder :
+    assert property (@(posedge clk_i) disable iff (!active)
+        rx_valid_i && rx_erasure_i[i] |-> insert_age_q <= AgeW'(PlaceholderLife));
+  end
 
   a_outputs_held :
-  assert property (@(posedge clk_i) disable iff (!active) !strobe_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!active)
+      !(strobe_i && deskew_read_i) && !deskew_read_second_i |=> $stable(
       rx_soft_i
   ) && $stable(
       rx_dec_i

@@ -4,6 +4,7 @@ bind lor_ffe_pair lor_ffe_chk u_ffe_chk (
     .rst_ni(rst_ni),
     .tb_i(tb_i),
     .cfg_ffe_ref_pair_i(cfg_ffe_ref_pair_i),
+    .gap_close_i(gap_close),
     .ffe_lms_xline_s6_o(ffe_lms_xline_s6_o),
     .coef(coef),
     .y_q(y_q),

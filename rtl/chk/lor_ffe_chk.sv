@@ -1,6 +1,4 @@
 // FFE invariants, bound into every pair equalizer
-// The reset both disables the assertions and clears the flops asynchronously
-// verilator lint_off SYNCASYNCNET
 module lor_ffe_chk
   import lor_pkg::*;
 (
@@ -8,6 +6,7 @@ module lor_ffe_chk
     input logic rst_ni,
     input timebase_t tb_i,
     input logic cfg_ffe_ref_pair_i,
+    input logic gap_close_i,
     input logic [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
     input logic [FfeTaps-1:0][FfeRegW-1:0] coef,
     input logic [FfeSumW-1:0] y_q,
@@ -27,16 +26,13 @@ module lor_ffe_chk
 
   // Checks start once a reset has been seen, so the unknown contents before
   // the first reset do not count
-  logic reset_seen_q;
   logic checks_off;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reset_seen_q <= 1'b1;
-  end
-
-  assign checks_off = !rst_ni || !reset_seen_q;
+  lor_chk_reset_seen u_reset_seen (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_reset_o(checks_off)
+  );
 
   // Fixed and pinned taps
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -45,13 +41,36 @@ module lor_ffe_chk
   assert property (@(posedge clk_i) disable iff (checks_off)
                    cfg_ffe_ref_pair_i |-> coef[FfePreTap] == '0);
 
-  // Delay line moves one age per window
+  // Delay line moves one age per window, and two behind the main tap where
+  // it closes a gap
   for (genvar a = 1; a < FfeLineDepth; a++) begin : g_age
-    assert property (@(posedge clk_i) disable iff (checks_off)
-                     tb_i.win_edge |=> ffe_lms_xline_s6_o[a] == $past(
-        ffe_lms_xline_s6_o[a-1]
-    ));
+    if (a <= FfeMainTap) begin : g_ahead
+      assert property (@(posedge clk_i) disable iff (checks_off)
+                       tb_i.win_edge |=> ffe_lms_xline_s6_o[a] == $past(
+          ffe_lms_xline_s6_o[a-1]
+      ));
+    end else begin : g_behind
+      assert property (@(posedge clk_i) disable iff (checks_off)
+                       tb_i.win_edge && !gap_close_i |=> ffe_lms_xline_s6_o[a] == $past(
+          ffe_lms_xline_s6_o[a-1]
+      ));
+
+      if (a == FfeMainTap + 1) begin : g_gap
+        assert property (@(posedge clk_i) disable iff (checks_off)
+                         tb_i.win_edge && gap_close_i |=> ffe_lms_xline_s6_o[a] == '0);
+      end else begin : g_older
+        assert property (@(posedge clk_i) disable iff (checks_off)
+                         tb_i.win_edge && gap_close_i |=> ffe_lms_xline_s6_o[a] == $past(
+            ffe_lms_xline_s6_o[a-2]
+        ));
+      end
+    end
   end
+
+  // The gap closes on an edge only
+  assert property (@(posedge clk_i) disable iff (checks_off) !tb_i.win_edge |=> $stable(
+      gap_close_i
+  ));
 
   // Exact convolution with the coefficients each lane sees in its own slot,
   // summed without any width limit

@@ -25,18 +25,16 @@ module lor_rxfront_chk
 
   // Checks start with the first reset, because the state and the reset
   // synchronizer hold random values before it
-  bit   reset_seen;
+  logic in_reset;
   logic active;
 
-  initial reset_seen = 1'b0;
+  lor_chk_reset_seen u_reset_seen (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_reset_o(in_reset)
+  );
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign active = rst_ni && reset_seen;
+  assign active = !in_reset;
 
   // Clip interrupt pulse
   a_event_slot0 :

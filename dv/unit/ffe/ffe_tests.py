@@ -18,6 +18,9 @@ X_W = 13
 SOFT_W = 14
 SOFT_SHIFT = 12
 LINE_DEPTH = TAPS + 3
+# A backward realignment held in window C closes the gap at the edge into
+# window C + 14
+GAP_DELAY = 14
 # Reduced size: echo slot classes of 11, 11 and 10 taps, FFE from pair lane 2 on
 ECHO_CLASS = (11, 11, 10)
 FFE_CLASS_FIRST = (0, 5, 10)
@@ -73,6 +76,8 @@ class FfeModel:
             self.coef[pair][MAIN_TAP] = MAIN_VALUE << GUARD
         self.x = [dict() for _ in range(PAIRS)]
         self.y = [dict() for _ in range(PAIRS)]
+        # Delay line registers, ages 1 to LINE_DEPTH - 1, held in the current window
+        self.line = [[0] * (LINE_DEPTH - 1) for _ in range(PAIRS)]
 
     def register(self, pair, tap, ref_pair):
         if tap == PRE_TAP and pair == ref_pair:
@@ -82,15 +87,32 @@ class FfeModel:
     def xf(self, pair, n):
         return self.x[pair].get(n, 0)
 
+    def ages(self, pair, window):
+        """Line ages held in window `window`, age 0 being the input word window - 6."""
+        return [self.xf(pair, window - 6)] + self.line[pair]
+
+    def edge(self, window, gap):
+        """Moves every line at the edge that ends `window`. Closing a gap moves
+        ages up to the main tap by one, puts 0 at MAIN_TAP + 1 and moves the
+        later ages by two."""
+        for pair in range(PAIRS):
+            old = self.ages(pair, window)
+            new = [old[age - 1] for age in range(1, LINE_DEPTH)]
+            if gap:
+                new = [old[age - 1] if age <= MAIN_TAP else 0 if age == MAIN_TAP + 1
+                       else old[age - 2] for age in range(1, LINE_DEPTH)]
+            self.line[pair] = new
+
     def read_slot(self, window, slot, ref_pair):
         """The lanes of slot `slot` in window n + 6 add class `slot` of y(n)."""
         n = window - 6
         for pair in range(PAIRS):
+            ages = self.ages(pair, window)
             part = 0
             for tap in range(TAPS):
                 if slot_class(tap) == slot:
                     stated = self.register(pair, tap, ref_pair) >> GUARD
-                    part += stated * self.xf(pair, n - tap)
+                    part += stated * ages[tap]
             self.y[pair][n] = self.y[pair].get(n, 0) + part
 
     def soft(self, pair, window):
@@ -117,7 +139,7 @@ async def random_windows(dut):
         counts[key] = counts.get(key, 0) + int(bool(hit))
 
     for name in ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "ref_pair_i", "x_i",
-                 "coef_i", "wen_i"]:
+                 "coef_i", "wen_i", "realign_valid_i", "realign_forward_i"]:
         getattr(dut, name).value = 0
     dut.rst_n.value = 1
     await Timer(1, unit="ns")
@@ -131,8 +153,15 @@ async def random_windows(dut):
     scale = 1
     write_rate = 0.3
     windows = 3000
+    realign = {}
+    last_realign = -100
     for window in range(windows):
         phase = window % PHASES
+        # Realignments at least 9 windows apart, closer than the follower's 19
+        if window - last_realign >= 9 and rng.random() < 0.03:
+            realign[window] = rng.choice(["forward", "backward"])
+            last_realign = window
+            bump(f"realign_{realign[window]}")
         if rng.random() < 0.005:
             ref_pair = rng.randrange(PAIRS)
             bump("ref_change")
@@ -154,6 +183,8 @@ async def random_windows(dut):
             dut.tb_slot_i.value = slot
             dut.tb_phase_i.value = phase
             dut.ref_pair_i.value = ref_pair
+            dut.realign_valid_i.value = int(window in realign)
+            dut.realign_forward_i.value = int(realign.get(window) == "forward")
             dut.x_i.value = pack([model.xf(p, window - 6) for p in range(PAIRS)], X_W)
 
             # Writes go to the tap that the lane showed one window earlier
@@ -193,9 +224,11 @@ async def random_windows(dut):
                     f"window {window} slot {slot} pair {pair}: soft {soft[pair]}, "
                     f"expected {expected}")
                 ages = unpack(line >> (pair * LINE_DEPTH * X_W), LINE_DEPTH, X_W)
+                expected_ages = model.ages(pair, window)
                 for age in range(LINE_DEPTH):
-                    assert ages[age] == model.xf(pair, window - 6 - age), (
-                        f"window {window} pair {pair}: line age {age} holds {ages[age]}")
+                    assert ages[age] == expected_ages[age], (
+                        f"window {window} pair {pair}: line age {age} holds {ages[age]}, "
+                        f"expected {expected_ages[age]}")
                 if slot == 0:
                     bump("soft_saturated", abs(expected) >= (1 << (SOFT_W - 1)) - 1)
                     bump("soft_inner", 0 < abs(expected) < (1 << (SOFT_W - 1)) - 1)
@@ -206,8 +239,11 @@ async def random_windows(dut):
                 model.write(pair, tap, word)
                 bump(f"write_tap_{tap}")
             model.pin(ref_pair)
+        gap = realign.get(window + 1 - GAP_DELAY) == "backward"
+        model.edge(window, gap)
+        bump("gap_closed", gap)
 
     dut._log.info("cases: %s", counts)
-    for key in ["ref_change", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
+    for key in ["ref_change", "realign_forward", "realign_backward", "gap_closed", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
             f"write_tap_{tap}" for tap in range(TAPS)]:
         assert counts.get(key, 0) >= 3, f"case {key} seen {counts.get(key, 0)} times"

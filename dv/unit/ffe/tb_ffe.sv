@@ -9,6 +9,8 @@ module tb_ffe
     input logic [SlotW-1:0] tb_slot_i,
     input logic [PhaseW-1:0] tb_phase_i,
     input logic [PairIdxW-1:0] ref_pair_i,
+    input logic realign_valid_i,
+    input logic realign_forward_i,
     input logic [NumPairs-1:0][FfeInW-1:0] x_i,
     output logic [NumPairs-1:0][SoftW-1:0] soft_o,
     output logic [NumPairs-1:0][FfeLineDepth-1:0][FfeInW-1:0] xline_o,
@@ -19,6 +21,7 @@ module tb_ffe
 
   timebase_t tb;
   csr_cfg_t  cfg;
+  realign_t  realign;
 
   always_comb begin
     tb = '0;
@@ -28,6 +31,9 @@ module tb_ffe
     tb.phase = tb_phase_i;
     cfg = '0;
     cfg.ref_pair = ref_pair_i;
+    realign = '0;
+    realign.valid = realign_valid_i;
+    realign.forward = realign_forward_i;
   end
 
   lor_ffe u_ffe (
@@ -35,6 +41,7 @@ module tb_ffe
       .rst_ni(rst_n),
       .tb_i(tb),
       .cfg_i(cfg),
+      .ted_ffe_realign_i(realign),
       .rxf_ffe_x_s6_i(x_i),
       .ffe_all_soft_s8_o(soft_o),
       .ffe_lms_xline_s6_o(xline_o),

@@ -4,6 +4,10 @@ NUM_PAIRS = 4
 SKEW_MAX = 12
 LAT_OUT = 11
 FIFO_ENTRIES = SKEW_MAX + 2
+# The output side acts on a realignment held in window C at the edge that ends
+# window C + 17, the window that holds index n_w
+REALIGN_OUTPUT_DELAY = 17
+PLACEHOLDER = (0, 0, 1)
 
 
 def sat(value, width):
@@ -53,6 +57,9 @@ class FrontModel:
         self.started = False
         self.depth_prev = [0] * NUM_PAIRS
         self.lanes = {}
+        self.second = {}
+        self.late_memo = {}
+        self.realign = {}
         self.overflow = False
 
     # Values held in window T
@@ -71,13 +78,44 @@ class FrontModel:
         product = self.resid[t - 2][p] * self.junction_gain(t - 1, p)
         return sat(rnd(product, 13), 13)
 
+    def map_lanes(self, heads, cfg):
+        """Applies the pair map and polarity to the four FIFO heads."""
+        soft, dec, erasure = [], [], []
+        for lane in range(NUM_PAIRS):
+            s, d, e = heads[cfg["pair_map"][lane]]
+            if cfg["polarity"][lane]:
+                s = min(-s, (1 << 13) - 1)
+                d = -d
+            soft.append(s)
+            dec.append(d)
+            erasure.append(e)
+        return soft, dec, erasure
+
     def pcs(self, t):
-        """Lane outputs (valid, soft, dec, erasure) held in window t."""
-        return self.lanes.get(t, (False, [0] * 4, [0] * 4, [0] * 4))
+        """Lane outputs (valid, soft, dec, erasure) held in slot 0 of window t.
+        A read at the window edge uses the pair map held in window t - 1, and
+        a window without a read keeps the last symbol read."""
+        if t < 0:
+            return (False, [0] * 4, [0] * 4, [0] * 4)
+        if t in self.lanes:
+            return (True,) + self.map_lanes(self.lanes[t], self.cfg[t - 1])
+        return (False,) + self.pcs_late(t - 1, 2)[1:]
+
+    def pcs_late(self, t, slot):
+        """Lane outputs held in slot 1 or 2 of window t, valid in slot 1 only.
+        The second read uses the pair map held in window t."""
+        if t not in self.late_memo:
+            if t in self.second:
+                self.late_memo[t] = (True,) + self.map_lanes(self.second[t], self.cfg[t])
+            else:
+                self.late_memo[t] = (False,) + self.pcs(t)[1:]
+        valid, soft, dec, erasure = self.late_memo[t]
+        return (valid and slot == 1, soft, dec, erasure)
 
     def pcs_latency(self, t):
-        """The same outputs from the latency rule, valid while no bubble has occurred."""
-        idle = (False, [0] * 4, [0] * 4, [0] * 4)
+        """The same outputs from the latency rule, valid while no bubble has
+        occurred. A window without a read only checks the valid bit."""
+        idle = (False,) + self.pcs(t)[1:]
         if t < 1 or t - 1 not in self.cfg:
             return idle
         cfg = self.cfg[t - 1]
@@ -88,13 +126,13 @@ class FrontModel:
         for lane in range(NUM_PAIRS):
             pair = cfg["pair_map"][lane]
             n = t - LAT_OUT - depth[pair]
-            s, d, e = self.slc[n + 9]["out"][pair]
+            s, d, _ = self.slc[n + 9]["out"][pair]
             if cfg["polarity"][lane]:
                 s = min(-s, (1 << 13) - 1)
                 d = -d
             soft.append(s)
             dec.append(d)
-            erasure.append(e)
+            erasure.append(0)
         return (True, soft, dec, erasure)
 
     def expected(self, t):
@@ -133,33 +171,44 @@ class FrontModel:
             # Line up on the newest depth + 1 entries of each pair
             for p in range(NUM_PAIRS):
                 self.unread[p] = min(len(self.history[p]), FIFO_ENTRIES, depth[p] + 1)
-        if all(self.unread[p] > depth[p] for p in range(NUM_PAIRS)):
-            heads = [self.history[p][-self.unread[p]] for p in range(NUM_PAIRS)]
-            soft, dec, erasure = [], [], []
-            for lane in range(NUM_PAIRS):
-                s, d, e = heads[cfg["pair_map"][lane]]
-                if cfg["polarity"][lane]:
-                    s = min(-s, (1 << 13) - 1)
-                    d = -d
-                soft.append(s)
-                dec.append(d)
-                erasure.append(e)
-            self.lanes[t + 1] = (True, soft, dec, erasure)
-            self.unread = [u - 1 for u in self.unread]
+        read = all(self.unread[p] > depth[p] for p in range(NUM_PAIRS))
+        if read:
+            self.lanes[t + 1] = self.read()
             self.started = True
+
+        # A forward realignment drops index n_w, a backward one writes a
+        # placeholder ahead of it. The real entries carry no erasure.
+        direction = self.realign.get(t - REALIGN_OUTPUT_DELAY)
         for p in range(NUM_PAIRS):
-            if win["valid"][p]:
-                self.history[p] = self.history[p][-FIFO_ENTRIES + 1:] + [win["out"][p]]
+            entries = []
+            if direction == "backward":
+                entries.append(PLACEHOLDER)
+            if win["valid"][p] and direction != "forward":
+                soft, dec, _ = win["out"][p]
+                entries.append((soft, dec, 0))
+            for entry in entries:
+                self.history[p] = self.history[p][-FIFO_ENTRIES + 1:] + [entry]
                 self.unread[p] += 1
-                if self.unread[p] > FIFO_ENTRIES:
-                    self.overflow = True
-                    self.unread[p] = FIFO_ENTRIES
+            if self.unread[p] > FIFO_ENTRIES:
+                self.overflow = True
+                self.unread[p] = FIFO_ENTRIES
         self.depth_prev = depth
+
+        # Second read at the end of slot 0 when every pair kept a surplus
+        if read and all(self.unread[p] >= depth[p] + 2 for p in range(NUM_PAIRS)):
+            self.second[t + 1] = self.read()
+
+    def read(self):
+        """Takes the heads of the four FIFOs, one entry per pair."""
+        heads = [self.history[p][-self.unread[p]] for p in range(NUM_PAIRS)]
+        self.unread = [u - 1 for u in self.unread]
+        return heads
 
     def step(self, t, win):
         cfg = win["cfg"]
         self.cfg[t] = cfg
         self.slc[t] = win
+        self.realign[t] = win.get("realign")
         adc = self.adc.get(t, [0] * 4)
         self.deskew(t, win)
 

@@ -42,6 +42,8 @@ class Stimulus:
         self.clip_rate = 0.0
         self.agc_only = False
         self.bubbles = False
+        self.realigns = False
+        self.last_realign = None
         self.model = None
 
     def new_cfg(self):
@@ -108,8 +110,16 @@ class Stimulus:
                 valid[r.randrange(NUM_PAIRS)] = 0
             else:
                 valid = [0] * NUM_PAIRS
+        # Realignments at least 9 windows apart, closer than the follower's
+        # 19, because the delay pipelines take any spacing
+        realign = None
+        if self.realigns and t >= 20 and (self.last_realign is None or t - self.last_realign >= 9):
+            if r.random() < 0.08:
+                realign = r.choice(["forward", "backward", "backward"])
+                self.last_realign = t
         return {
             "cfg": dict(self.cfg),
+            "realign": realign,
             "state": self.state,
             "restart": restart,
             "agc_en": self.agc_en,
@@ -153,6 +163,8 @@ def drive_window(dut, win):
     dut.slc_soft_i.value = pack([o[0] for o in win["out"]], 14)
     dut.slc_dec_i.value = pack([o[1] for o in win["out"]], 5)
     dut.slc_erasure_i.value = pack([o[2] for o in win["out"]], 1)
+    dut.realign_valid_i.value = int(win["realign"] is not None)
+    dut.realign_forward_i.value = int(win["realign"] == "forward")
 
 
 def drive_word(dut, adc, tx, lpi, data_start):
@@ -168,8 +180,14 @@ def zero_inputs(dut):
                  "cfg_blw_shift_i", "cfg_agc_high_i", "cfg_agc_low_i", "cfg_clip_hold_i",
                  "seq_state_i", "seq_restart_i", "seq_agc_i", "seq_gain_i", "seq_blw_i", "ec_est_i", "nx_est_i",
                  "slc_soft_i", "slc_dec_i", "slc_erasure_i", "slc_valid_i", "slc_err_i",
-                 "slc_unreduced_i", "slc_qualify_i"]:
+                 "slc_unreduced_i", "slc_qualify_i", "realign_valid_i", "realign_forward_i"]:
         getattr(dut, name).value = 0
+
+
+def seen_pcs(dut):
+    return (bool(int(dut.pcs_rx_valid_o.value)), unpack(dut.pcs_rx_soft_o.value, 4, 14),
+            unpack(dut.pcs_rx_dec_o.value, 4, 5),
+            unpack(dut.pcs_rx_erasure_o.value, 4, 1, signed=False))
 
 
 def seen_outputs(dut, tx_depth):
@@ -182,9 +200,7 @@ def seen_outputs(dut, tx_depth):
         "data_start": int(dut.data_start_s0_o.value),
         "phase": int(dut.tb_phase_o.value),
         "run": int(dut.tb_run_o.value),
-        "pcs": (bool(int(dut.pcs_rx_valid_o.value)), unpack(dut.pcs_rx_soft_o.value, 4, 14),
-                unpack(dut.pcs_rx_dec_o.value, 4, 5),
-                unpack(dut.pcs_rx_erasure_o.value, 4, 1, signed=False)),
+        "pcs": seen_pcs(dut),
         "ffe_x": unpack(dut.ffe_x_o.value, 4, 13),
         "pga": unpack(dut.pga_o.value, 4, 6, signed=False),
         "clip_block": unpack(dut.clip_block_o.value, 4, 1, signed=False),
@@ -218,6 +234,9 @@ def tally(counts, exp, model, t):
         bump("pcs_negated_min", any(cfg["polarity"][i] and soft[i] == 8191 for i in range(4)))
         bump("pcs_deep_skew", max(cfg["skew"]) >= 12)
         bump("pcs_extra_entry", any(u > min(d, 12) + 1 for u, d in zip(model.unread, cfg["skew"])))
+        bump("pcs_erasure", any(exp["pcs"][3]))
+    bump("pcs_second", t in model.second)
+    bump("pcs_bubble", not valid and model.realign.get(t - 19) == "forward")
     bump("ffe_x_inner", any(-4096 < x < 4095 and x != 0 for x in exp["ffe_x"]))
     bump("ffe_x_sat", any(x in (-4096, 4095) for x in exp["ffe_x"]))
     bump("clip_block", any(exp["clip_block"]))
@@ -274,8 +293,11 @@ async def run_segment(dut, stim, windows, tx_depth, counts):
 
         if slot != 0:
             if slot == 1:
-                assert int(dut.pcs_rx_valid_o.value) == 0, f"window {t}: valid in slot 1"
                 assert int(dut.clip_event_o.value) == 0, f"window {t}: clip event in slot 1"
+            if t is not None and t >= 0:
+                exp = model.pcs_late(t, slot)
+                seen = seen_pcs(dut)
+                assert seen == exp, f"window {t} slot {slot}: pcs expected {exp}, seen {seen}"
             continue
 
         t = t + 1 if run else -1
@@ -285,7 +307,7 @@ async def run_segment(dut, stim, windows, tx_depth, counts):
         # Outputs held in window t
         exp = model.expected(t)
         seen = seen_outputs(dut, tx_depth)
-        if not stim.bubbles:
+        if not stim.bubbles and not stim.realigns:
             assert exp["pcs"] == exp["pcs_latency"], f"window {t}: FIFO model off the latency rule"
         del exp["pcs_latency"]
         assert not model.overflow, f"window {t}: stimulus overflowed a deskew FIFO"
@@ -318,11 +340,14 @@ async def random_windows_with_resets(dut):
 
     stim = Stimulus(2024, tx_depth)
     counts = {}
-    segments = [(3000, False, False), (700, False, False), (2500, False, True),
-                (4000, True, False)]
-    for windows, agc_only, bubbles in segments:
+    segments = [(3000, False, False, False), (700, False, False, False),
+                (2500, False, True, False), (4000, True, False, False),
+                (3000, False, False, True)]
+    for windows, agc_only, bubbles, realigns in segments:
         stim.agc_only = agc_only
         stim.bubbles = bubbles
+        stim.realigns = realigns
+        stim.last_realign = None
         if agc_only:
             stim.cfg.update(agc_high=768, agc_low=384)
             stim.clip_rate = 0.0
@@ -337,7 +362,8 @@ async def random_windows_with_resets(dut):
         zero_inputs(dut)
         stim.state = 0
     dut._log.info("checked fields: %s", counts)
-    for key in ["pcs_valid", "pcs_negated_min", "pcs_deep_skew", "pcs_extra_entry", "ffe_x_inner", "ffe_x_sat",
+    for key in ["pcs_valid", "pcs_second", "pcs_erasure", "pcs_bubble", "pcs_negated_min",
+                "pcs_deep_skew", "pcs_extra_entry", "ffe_x_inner", "ffe_x_sat",
                 "clip_block", "clip_free", "gain_moved", "gain_clamped", "blw_moved",
                 "blw_saturated", "pga_up", "pga_down", "skew_change", "gain_negative_half",
                 "gain_positive_half", "restart_clear", "restart_in_agc"]:

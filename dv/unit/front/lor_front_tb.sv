@@ -11,6 +11,8 @@ module lor_front_tb
     input logic [NumPairs-1:0][TxW-1:0] pcs_tx_i,
     input logic pcs_lpi_i,
     input logic pcs_data_start_i,
+    input logic realign_valid_i,
+    input logic realign_forward_i,
     output logic [NumPairs-1:0][SoftW-1:0] pcs_rx_soft_o,
     output logic [NumPairs-1:0][DecW-1:0] pcs_rx_dec_o,
     output logic [NumPairs-1:0] pcs_rx_erasure_o,
@@ -70,6 +72,7 @@ module lor_front_tb
   csr_cfg_t cfg;
   loop_ctrl_t loop;
   slicer_out_t [NumPairs-1:0] slc;
+  realign_t realign;
 
   always_comb begin
     cfg = '0;
@@ -87,6 +90,10 @@ module lor_front_tb
     loop.agc = seq_agc_i;
     loop.gain = seq_gain_i;
     loop.blw = seq_blw_i;
+
+    realign = '0;
+    realign.valid = realign_valid_i;
+    realign.forward = realign_forward_i;
 
     slc = '0;
     for (int p = 0; p < NumPairs; p++) begin
@@ -107,6 +114,7 @@ module lor_front_tb
       .pcs_tx_i(pcs_tx_i),
       .pcs_lpi_i(pcs_lpi_i),
       .pcs_data_start_i(pcs_data_start_i),
+      .ted_afe_realign_i(realign),
       .cfg_i(cfg),
       .afe_all_tb_o(tb),
       .afe_rxf_adc_s0_o(adc_s0_o),

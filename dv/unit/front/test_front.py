@@ -7,7 +7,7 @@ SOURCES = [RTL / name for name in [
     "lor_pkg.sv", "lor_booth_mul.sv", "lor_afe_deskew.sv", "lor_afe_if.sv",
     "lor_rxf_junction.sv", "lor_rxf_gain.sv", "lor_rxf_blw.sv", "lor_rxf_agc.sv",
     "lor_rxf_clip.sv", "lor_rxfront.sv",
-    "chk/lor_afe_if_chk.sv", "chk/lor_afe_if_bind.sv",
+    "chk/lor_chk_reset_seen.sv", "chk/lor_afe_if_chk.sv", "chk/lor_afe_if_bind.sv",
     "chk/lor_rxfront_chk.sv", "chk/lor_rxfront_bind.sv",
 ]] + [lorsim.SRC_ROOT / "dv" / "unit" / "front" / "lor_front_tb.sv"]
 
