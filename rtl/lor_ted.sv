@@ -4,8 +4,10 @@
 // slicer error with the sign of the current symbol against a programmable
 // first-precursor target, so the postcursor ISI that the DFE removes never
 // enters it. A proportional and integral loop feeds a 28-bit phase accumulator
-// whose bits 23 to 14 go to the AFE, and a detector value from window T moves
-// the phase held in window T + 1.
+// whose bits 23 to 14 go to the AFE in the slave role, and a detector value
+// from window T moves the phase held in window T + 1. In the master role a
+// slew-limited follower with a deadband drives the code instead, and a step
+// across a whole symbol is sent out as a realignment.
 module lor_ted
   import lor_pkg::*;
 (
@@ -18,14 +20,35 @@ module lor_ted
     input loop_ctrl_t seq_ted_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_ted_out_s9_i,
     // verilator lint_on UNUSEDSIGNAL
+    input seq_state_e seq_ted_state_i,
     input logic seq_ted_restart_i,
+    input logic mon_ted_diag_busy_i,
+    input logic [NumPairs-1:0][31:0] mon_ted_mse_i,
     input logic [NumPairs-1:0] slc_ted_qualify_i,
-    output logic [PhaseCodeW-1:0] ted_afe_phase_o
+    output logic [PhaseCodeW-1:0] ted_afe_phase_o,
+    output realign_t ted_all_realign_o,
+    output logic ted_csr_phase_acquired_o
 );
 
   // Target weight and error weight of the detector
   localparam int unsigned TargetShift = 7;
   localparam int unsigned ErrShift = 9;
+
+  localparam int unsigned SlewW = 8;
+  localparam int unsigned AcquireW = 16;
+  localparam int unsigned CodeMax = (1 << PhaseCodeW) - 1;
+  // The loop phase may lead the follower by the deadband plus this margin,
+  // just enough for a crossing
+  localparam int unsigned LimitMargin = CrossHysteresis + 1;
+  // Windows after the data announcement without a crossing
+  localparam int unsigned DataSettle = 64;
+  localparam int unsigned DataSettleW = 7;
+  // Hold of the loop until the reference pair has trained
+  localparam int unsigned MseW = 32;
+  localparam int unsigned HoldLevelW = 5;
+  localparam int unsigned HoldCountW = 16;
+  localparam int unsigned HoldCompareW = MseW + 3;
+  localparam int unsigned HoldStepMargin = 3;
 
   logic window_load;
   logic detect_load;
@@ -72,33 +95,110 @@ module lor_ted
     end
   end
 
-  // Loop steps. The gain shifts sit in slot 1 to keep the loop update at the
-  // window edge down to one add and the saturation.
-  logic signed [TedIntW-1:0] integ_step_q;
-  logic [PhaseAccW-1:0] prop_step_q;
+  // Loop hold. While held the loop does not run, and a reference pair that
+  // stays far above the release level is moved by half a symbol every STEP
+  // windows, since a phase that puts much of the cursor into the pinned
+  // precursor never trains. The MSE compares sit in slot 1.
+  localparam logic [PhaseAccW-1:0] HalfSymbol = PhaseAccW'(1) << (PhaseCodeLsb + PhaseCodeW - 1);
+
+  logic hold_release_q;
+  logic [HoldCountW-1:0] hold_count_q;
+  logic [MseW-1:0] mse_ref_q;
+  logic hold_active;
+  logic [HoldCompareW-1:0] mse_wide;
+  logic [HoldCountW:0] hold_count_inc;
+  logic [HoldLevelW:0] hold_step_shift;
+
+  assign hold_active = (cfg_i.ted_hold_level != '0) & !hold_release_q;
+  assign mse_wide = HoldCompareW'(mse_ref_q);
+  assign hold_count_inc = {1'b0, hold_count_q} + 1'b1;
+  assign hold_step_shift = {1'b0, cfg_i.ted_hold_level} + (HoldLevelW + 1)'(HoldStepMargin);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integ_step_q <= '0;
-      prop_step_q  <= '0;
-    end else if (step_load) begin
-      integ_step_q <= TedIntW'(ted_q) >>> cfg_i.ted_ki_shift;
-      prop_step_q  <= PhaseAccW'(ted_q >>> cfg_i.ted_kp_shift);
+      mse_ref_q <= '0;
+    end else if (detect_load) begin
+      mse_ref_q <= mon_ted_mse_i[ref_pair];
     end
   end
 
-  // Loop filter
+  logic below_release_q;
+  logic below_step_q;
+  logic step_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_release_q <= 1'b0;
+      below_step_q <= 1'b0;
+      step_due_q <= 1'b0;
+    end else if (step_load) begin
+      below_release_q <= (mse_ref_q >> cfg_i.ted_hold_level) == '0;
+      below_step_q <= (mse_wide >> hold_step_shift) == '0;
+      step_due_q <= (cfg_i.ted_hold_step != '0) &&
+          (hold_count_inc >= (HoldCountW + 1)'(cfg_i.ted_hold_step));
+    end
+  end
+
+  logic hold_step;
+
+  assign hold_step = seq_ted_loop_i.ted & hold_active & !below_step_q & step_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_release_q <= 1'b0;
+      hold_count_q   <= '0;
+    end else if (window_load) begin
+      if (seq_ted_restart_i) begin
+        hold_release_q <= 1'b0;
+        hold_count_q   <= '0;
+      end else begin
+        if (seq_ted_loop_i.ted && below_release_q) hold_release_q <= 1'b1;
+        if (seq_ted_loop_i.ted && hold_active) begin
+          if (below_step_q || step_due_q) begin
+            hold_count_q <= '0;
+          end else if (hold_count_q != '1) begin
+            hold_count_q <= hold_count_inc[HoldCountW-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // Follower state, declared here because the loop limit needs it
+  logic [FollowW-1:0] follow_pos_q;
+  logic [SlewW-1:0] slew_timer_q;
+  logic [CrossHoldW-1:0] cross_hold_q;
+  logic [AcquireW-1:0] acquire_count_q;
+  logic acquired_q;
+
+  // Loop steps. The gain shifts and the phase sum sit in slot 1, so slot 2
+  // is left for the loop limit.
   logic signed [TedIntW-1:0] integ_q;
   logic [PhaseAccW-1:0] phase_q;
-  logic signed [TedIntW:0] integ_sum;
-  logic signed [TedIntW-1:0] integ_d;
   logic signed [PhaseAccW-1:0] freq_step;
-  logic [PhaseAccW-1:0] phase_d;
-  logic loop_update;
+  logic signed [TedIntW-1:0] integ_step_q;
+  logic [PhaseAccW-1:0] phase_next_q;
+
+  assign freq_step = PhaseAccW'(integ_q >>> TedFreqShift);
+
+  // The phase wraps modulo 2^28 on purpose. Its top four bits count whole
+  // symbols.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_step_q <= '0;
+      phase_next_q <= '0;
+    end else if (step_load) begin
+      integ_step_q <= TedIntW'(ted_q) >>> cfg_i.ted_ki_shift;
+      phase_next_q <= phase_q + PhaseAccW'(ted_q >>> cfg_i.ted_kp_shift) + freq_step;
+    end
+  end
+
+  // Integrator saturation
+  logic signed [  TedIntW:0] integ_sum;
+  logic signed [TedIntW-1:0] integ_d;
 
   assign integ_sum = {integ_q[TedIntW-1], integ_q} + {integ_step_q[TedIntW-1], integ_step_q};
 
-  // Integrator saturation
   always_comb begin
     if (integ_sum[TedIntW] != integ_sum[TedIntW-1]) begin
       integ_d = integ_sum[TedIntW] ? TedIntW'(smin(TedIntW)) : TedIntW'(smax(TedIntW));
@@ -107,26 +207,217 @@ module lor_ted
     end
   end
 
-  // The phase wraps modulo 2^28 on purpose. Its top four bits count whole
-  // symbols.
-  assign freq_step = PhaseAccW'(integ_q >>> TedFreqShift);
-  assign phase_d = phase_q + prop_step_q + freq_step;
+  // Loop limit, master role only. A loop update is clamped to the follower
+  // position plus or minus the limit, and a clamped window keeps the
+  // integrator so that it cannot wind up while the follower catches up.
+  logic loop_take;
+  logic signed [FollowW-1:0] limit;
+  logic signed [FollowW-1:0] limit_diff;
+  logic limit_high;
+  logic limit_low;
 
-  assign loop_update = window_load & seq_ted_loop_i.ted & slc_ted_qualify_i[ref_pair];
+  assign loop_take = seq_ted_loop_i.ted & slc_ted_qualify_i[ref_pair] & !hold_active;
+  assign limit = FollowW'(cfg_i.ted_deadband) + FollowW'(LimitMargin);
+  assign limit_diff = phase_next_q[PhaseCodeLsb+:FollowW] - follow_pos_q;
+  assign limit_high = cfg_i.role_master & (limit_diff > limit);
+  assign limit_low = cfg_i.role_master & (limit_diff < -limit);
 
+  // Loop filter. Once the master-role phase is acquired the integrator
+  // holds, because the partner is loop-timed to us and has no frequency
+  // offset to track.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integ_q <= '0;
       phase_q <= '0;
-    end else if (window_load && seq_ted_restart_i) begin
-      integ_q <= '0;
-      phase_q <= '0;
-    end else if (loop_update) begin
-      integ_q <= integ_d;
-      phase_q <= phase_d;
+    end else if (window_load) begin
+      if (seq_ted_restart_i) begin
+        integ_q <= '0;
+        phase_q <= '0;
+      end else if (loop_take) begin
+        if (limit_high) begin
+          phase_q <= {follow_pos_q + limit, PhaseCodeLsb'(0)};
+        end else if (limit_low) begin
+          phase_q <= {follow_pos_q - limit, PhaseCodeLsb'(0)};
+        end else begin
+          if (!acquired_q) integ_q <= integ_d;
+          phase_q <= phase_next_q;
+        end
+      end else if (hold_step) begin
+        phase_q <= phase_q + HalfSymbol;
+      end
     end
   end
 
-  assign ted_afe_phase_o = phase_q[PhaseCodeLsb+:PhaseCodeW];
+  // Output follower, master role only. The difference to the loop phase is
+  // taken in slot 0, the step is decided in slot 1 and taken at the window
+  // edge, since the position moves only there.
+  logic signed [FollowW-1:0] follow_diff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_diff_q <= '0;
+    end else if (detect_load) begin
+      follow_diff_q <= phase_q[PhaseCodeLsb+:FollowW] - follow_pos_q;
+    end
+  end
+
+  // Windows without a crossing: export, the start of data after the
+  // announcement, a diagnostics search and a frozen canceller
+  logic [DataSettleW-1:0] data_settle_q;
+  logic cross_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_settle_q <= '0;
+    end else if (window_load) begin
+      if (seq_ted_state_i == SeqExport) begin
+        data_settle_q <= DataSettleW'(DataSettle);
+      end else if (data_settle_q != '0) begin
+        data_settle_q <= data_settle_q - 1'b1;
+      end
+    end
+  end
+
+  assign cross_block = (seq_ted_state_i == SeqExport) || (data_settle_q != '0) ||
+      mon_ted_diag_busy_i || cfg_i.group[GrpEcHead].freeze || cfg_i.group[GrpEcTail].freeze ||
+      cfg_i.group[GrpNext].freeze;
+
+  // Step decision. The slew limit applies once the phase is acquired.
+  logic signed [FollowW-1:0] deadband;
+  logic signed [FollowW-1:0] cross_band;
+  logic [SlewW-1:0] slew_min;
+  logic step_allowed;
+  logic at_code_top;
+  logic at_code_bottom;
+  logic want_up;
+  logic want_down;
+  logic cross_up;
+  logic cross_down;
+  logic near;
+  logic [AcquireW:0] acquire_inc;
+  logic acquire_full;
+
+  assign deadband = FollowW'(cfg_i.ted_deadband);
+  assign cross_band = deadband + FollowW'(CrossHysteresis);
+  assign slew_min = (cfg_i.ted_slew == '0) ? SlewW'(1) : cfg_i.ted_slew;
+  assign step_allowed = (cross_hold_q == '0) && (!acquired_q || slew_timer_q >= slew_min);
+  assign at_code_top = follow_pos_q[PhaseCodeW-1:0] == PhaseCodeW'(CodeMax);
+  assign at_code_bottom = follow_pos_q[PhaseCodeW-1:0] == '0;
+  assign cross_up = at_code_top && !cross_block && (follow_diff_q > cross_band);
+  assign cross_down = at_code_bottom && !cross_block && (follow_diff_q < -cross_band);
+  assign want_up = at_code_top ? cross_up : (follow_diff_q > deadband);
+  assign want_down = at_code_bottom ? cross_down : (follow_diff_q < -deadband);
+  assign near = (follow_diff_q <= deadband) && (follow_diff_q >= -deadband);
+  assign acquire_inc = {1'b0, acquire_count_q} + 1'b1;
+  assign acquire_full = acquire_inc >= (AcquireW + 1)'(cfg_i.ted_acquire);
+
+  logic step_up_q;
+  logic step_down_q;
+  logic step_cross_q;
+  logic [AcquireW-1:0] acquire_next_q;
+  logic acquire_reach_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_up_q <= 1'b0;
+      step_down_q <= 1'b0;
+      step_cross_q <= 1'b0;
+      acquire_next_q <= '0;
+      acquire_reach_q <= 1'b0;
+    end else if (step_load) begin
+      step_up_q <= step_allowed & want_up;
+      step_down_q <= step_allowed & want_down;
+      step_cross_q <= step_allowed & (cross_up | cross_down);
+      if (!near) begin
+        acquire_next_q <= '0;
+      end else if (acquire_full) begin
+        acquire_next_q <= cfg_i.ted_acquire;
+      end else begin
+        acquire_next_q <= acquire_inc[AcquireW-1:0];
+      end
+      acquire_reach_q <= near & acquire_full & (cfg_i.ted_acquire != '0);
+    end
+  end
+
+  // Follower state. It runs in every enabled master-role window and keeps
+  // its value otherwise. A restart loads the hold, so that no crossing can
+  // reach the coefficient clear that follows it.
+  logic follow_run;
+
+  assign follow_run = window_load & cfg_i.role_master & seq_ted_loop_i.ted & !seq_ted_restart_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_pos_q <= '0;
+      slew_timer_q <= '0;
+      cross_hold_q <= '0;
+    end else if (window_load && seq_ted_restart_i) begin
+      follow_pos_q <= '0;
+      slew_timer_q <= '0;
+      cross_hold_q <= CrossHoldW'(CrossHold);
+    end else if (follow_run) begin
+      if (step_up_q) begin
+        follow_pos_q <= follow_pos_q + 1'b1;
+      end else if (step_down_q) begin
+        follow_pos_q <= follow_pos_q - 1'b1;
+      end
+      if (step_up_q || step_down_q) begin
+        slew_timer_q <= SlewW'(1);
+      end else if (slew_timer_q != '1) begin
+        slew_timer_q <= slew_timer_q + 1'b1;
+      end
+      if (step_cross_q) begin
+        cross_hold_q <= CrossHoldW'(CrossHold);
+      end else if (cross_hold_q != '0) begin
+        cross_hold_q <= cross_hold_q - 1'b1;
+      end
+    end
+  end
+
+  // Acquisition. The count keeps its value in the windows in which the
+  // follower does not run, and the bit clears there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acquire_count_q <= '0;
+      acquired_q <= 1'b0;
+    end else if (window_load && seq_ted_restart_i) begin
+      acquire_count_q <= '0;
+      acquired_q <= 1'b0;
+    end else if (follow_run) begin
+      acquire_count_q <= acquire_next_q;
+      acquired_q <= acquired_q | acquire_reach_q;
+    end else if (window_load) begin
+      acquired_q <= 1'b0;
+    end
+  end
+
+  // Realignment, held in the one window that first carries the new code
+  realign_t realign_q;
+  logic last_realign_q;
+  logic last_forward_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      realign_q <= '0;
+      last_realign_q <= 1'b0;
+      last_forward_q <= 1'b0;
+    end else if (window_load) begin
+      realign_q <= '0;
+      if (seq_ted_restart_i) begin
+        last_realign_q <= 1'b0;
+      end else if (follow_run && step_cross_q) begin
+        realign_q.valid <= 1'b1;
+        realign_q.forward <= step_up_q;
+        realign_q.restore <= last_realign_q & (last_forward_q != step_up_q);
+        last_realign_q <= 1'b1;
+        last_forward_q <= step_up_q;
+      end
+    end
+  end
+
+  assign ted_all_realign_o = realign_q;
+  assign ted_csr_phase_acquired_o = acquired_q;
+  assign ted_afe_phase_o = cfg_i.role_master ? follow_pos_q[PhaseCodeW-1:0] :
+      phase_q[PhaseCodeLsb+:PhaseCodeW];
 
 endmodule

@@ -9,14 +9,20 @@ module lor_ted_chk
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     input loop_ctrl_t seq_ted_loop_i,
+    input seq_state_e seq_ted_state_i,
     input logic seq_ted_restart_i,
+    input logic mon_ted_diag_busy_i,
+    input logic [NumPairs-1:0][31:0] mon_ted_mse_i,
     input slicer_out_t [NumPairs-1:0] slc_ted_out_s9_i,
     input logic [NumPairs-1:0] slc_ted_qualify_i,
     input logic [PhaseCodeW-1:0] ted_afe_phase_o,
+    input realign_t ted_all_realign_o,
+    input logic ted_csr_phase_acquired_o,
     input logic signed [TedIntW-1:0] integ_step_q,
-    input logic [PhaseAccW-1:0] prop_step_q,
+    input logic [PhaseAccW-1:0] phase_next_q,
     input logic signed [TedIntW-1:0] integ_q,
-    input logic [PhaseAccW-1:0] phase_q
+    input logic [PhaseAccW-1:0] phase_q,
+    input logic [FollowW-1:0] follow_pos_q
 );
 
   // Checks start once a reset has been seen, so the unknown contents before
@@ -55,10 +61,14 @@ module lor_ted_chk
   longint integ_wide;
   longint integ_next;
   longint phase_next;
+  longint limit_diff;
+  longint limit;
   longint integ_model_q;
   longint phase_model_q;
   int unsigned ref_pair;
   logic loop_update;
+  logic limit_high;
+  logic limit_low;
 
   always_comb begin
     ref_pair = int'(cfg_i.ref_pair);
@@ -69,9 +79,45 @@ module lor_ted_chk
         smax(TedIntW) : (integ_wide < smin(TedIntW)) ? smin(TedIntW) : integ_wide;
     phase_next = (phase_model_q + (ted_expected >>> cfg_i.ted_kp_shift) +
         (integ_model_q >>> TedFreqShift)) & ((longint'(1) <<< PhaseAccW) - 1);
+    limit = longint'(cfg_i.ted_deadband) + longint'(CrossHysteresis) + 1;
+    limit_diff = ((phase_next >>> PhaseCodeLsb) - longint'(follow_pos_q)) &
+        ((longint'(1) <<< FollowW) - 1);
+    if (limit_diff >= (longint'(1) <<< (FollowW - 1))) limit_diff -= longint'(1) <<< FollowW;
+    limit_high = cfg_i.role_master && limit_diff > limit;
+    limit_low  = cfg_i.role_master && limit_diff < -limit;
   end
 
-  assign loop_update = window_load && seq_ted_loop_i.ted && slc_ted_qualify_i[ref_pair];
+  // Loop hold, with its own release bit and step counter
+  logic   hold_release_q;
+  longint hold_count_q;
+  longint mse_ref;
+  logic   held;
+  logic   hold_below_step;
+  logic   hold_step;
+
+  assign mse_ref = longint'(mon_ted_mse_i[ref_pair]);
+  assign held = cfg_i.ted_hold_level != 0 && !hold_release_q;
+  assign hold_below_step = mse_ref < (longint'(1) <<< (cfg_i.ted_hold_level + 3));
+  assign hold_step = window_load && seq_ted_loop_i.ted && held && !hold_below_step &&
+      cfg_i.ted_hold_step != 0 && hold_count_q + 1 >= longint'(cfg_i.ted_hold_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_release_q <= 1'b0;
+      hold_count_q   <= 0;
+    end else if (window_load && seq_ted_restart_i) begin
+      hold_release_q <= 1'b0;
+      hold_count_q   <= 0;
+    end else if (window_load && seq_ted_loop_i.ted) begin
+      if (mse_ref < (longint'(1) <<< cfg_i.ted_hold_level)) hold_release_q <= 1'b1;
+      if (held) begin
+        hold_count_q <= (hold_below_step || hold_step) ? 0 :
+            (hold_count_q < 65535) ? hold_count_q + 1 : 65535;
+      end
+    end
+  end
+
+  assign loop_update = window_load && seq_ted_loop_i.ted && slc_ted_qualify_i[ref_pair] && !held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,9 +126,14 @@ module lor_ted_chk
     end else if (window_load && seq_ted_restart_i) begin
       integ_model_q <= 0;
       phase_model_q <= 0;
+    end else if (loop_update && (limit_high || limit_low)) begin
+      phase_model_q <= ((longint'(follow_pos_q) + (limit_high ? limit : -limit)) &
+          ((longint'(1) <<< FollowW) - 1)) <<< PhaseCodeLsb;
     end else if (loop_update) begin
-      integ_model_q <= integ_next;
+      if (!ted_csr_phase_acquired_o) integ_model_q <= integ_next;
       phase_model_q <= phase_next;
+    end else if (hold_step) begin
+      phase_model_q <= (phase_model_q + (longint'(1) <<< 23)) & ((longint'(1) <<< PhaseAccW) - 1);
     end
   end
 
@@ -90,7 +141,7 @@ module lor_ted_chk
   assert property (@(posedge clk_i) disable iff (checks_off)
       (tb_i.run && tb_i.slot == 2'd2) |->
       (longint'(integ_step_q) == (ted_expected >>> cfg_i.ted_ki_shift) &&
-      longint'(prop_step_q) == ((ted_expected >>> cfg_i.ted_kp_shift) & ((longint'(1) <<< PhaseAccW) - 1))));
+      longint'(phase_next_q) == phase_next));
 
   a_loop_state :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -98,11 +149,136 @@ module lor_ted_chk
 
   a_phase_code :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      ted_afe_phase_o == phase_q[PhaseCodeLsb+:PhaseCodeW]);
+      ted_afe_phase_o == (cfg_i.role_master ?
+      follow_pos_q[PhaseCodeW-1:0] : phase_q[PhaseCodeLsb+:PhaseCodeW]));
 
   a_phase_at_window_edge :
-  assert property (@(posedge clk_i) disable iff (checks_off) !tb_i.win_edge |=> $stable(
+  assert property (@(posedge clk_i) disable iff (checks_off) !tb_i.win_edge |=> ($stable(
       ted_afe_phase_o
-  ));
+  ) || $changed(
+      cfg_i.role_master
+  )));
+
+  // Follower moves, seen one window after the edge that made them
+  localparam int unsigned GapMax = 1023;
+
+  logic [FollowW-1:0] pos_prev_q;
+  logic restart_prev_q;
+  int unsigned slew_prev_q;
+  logic [FollowW-1:0] pos_delta;
+  logic pos_moved;
+  logic pos_crossed;
+  int unsigned step_gap_q;
+  int unsigned realign_gap_q;
+  int unsigned hold_left_q;
+  logic last_valid_q;
+  logic last_forward_q;
+  int unsigned settle_q;
+  logic block_prev_q;
+  longint limit_prev_q;
+  logic master_prev_q;
+  logic loop_prev_q;
+  logic signed [FollowW-1:0] lead_short;
+  longint lead;
+
+  assign pos_delta = follow_pos_q - pos_prev_q;
+  assign pos_moved = (follow_pos_q != pos_prev_q) && !restart_prev_q;
+  assign pos_crossed = pos_moved &&
+      (follow_pos_q[FollowW-1:PhaseCodeW] != pos_prev_q[FollowW-1:PhaseCodeW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_prev_q <= '0;
+      restart_prev_q <= 1'b0;
+      slew_prev_q <= 1;
+      step_gap_q <= 0;
+      realign_gap_q <= GapMax;
+      hold_left_q <= 0;
+      last_valid_q <= 1'b0;
+      last_forward_q <= 1'b0;
+      settle_q <= 0;
+      block_prev_q <= 1'b0;
+      limit_prev_q <= 0;
+      master_prev_q <= 1'b0;
+      loop_prev_q <= 1'b0;
+    end else if (window_load) begin
+      pos_prev_q <= follow_pos_q;
+      restart_prev_q <= seq_ted_restart_i;
+      slew_prev_q <= (!ted_csr_phase_acquired_o || cfg_i.ted_slew == '0) ? 1 : int'(cfg_i.ted_slew);
+      settle_q <= (seq_ted_state_i == SeqExport) ? 64 : (settle_q != 0) ? settle_q - 1 : 0;
+      block_prev_q <= seq_ted_state_i == SeqExport || settle_q != 0 || mon_ted_diag_busy_i ||
+          cfg_i.group[GrpEcHead].freeze || cfg_i.group[GrpEcTail].freeze ||
+          cfg_i.group[GrpNext].freeze;
+      limit_prev_q <= longint'(cfg_i.ted_deadband) + longint'(CrossHysteresis) + 1;
+      master_prev_q <= cfg_i.role_master;
+      loop_prev_q <= loop_update;
+      if (pos_moved) begin
+        step_gap_q <= 1;
+      end else if (step_gap_q < GapMax) begin
+        step_gap_q <= step_gap_q + 1;
+      end
+      if (ted_all_realign_o.valid) begin
+        realign_gap_q <= 1;
+        hold_left_q <= CrossHold;
+        last_valid_q <= 1'b1;
+        last_forward_q <= ted_all_realign_o.forward;
+      end else begin
+        if (realign_gap_q < GapMax) realign_gap_q <= realign_gap_q + 1;
+        if (hold_left_q != 0) hold_left_q <= hold_left_q - 1;
+      end
+      if (seq_ted_restart_i) begin
+        hold_left_q  <= CrossHold;
+        last_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lead_short = phase_q[PhaseCodeLsb+:FollowW] - pos_prev_q;
+  assign lead = longint'(lead_short);
+
+  a_step_size :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && pos_moved) |-> (pos_delta == FollowW'(1) || pos_delta == '1));
+
+  a_step_slew :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && pos_moved) |-> step_gap_q >= slew_prev_q);
+
+  a_realign_on_crossing :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      tb_i.run |-> (ted_all_realign_o.valid == pos_crossed));
+
+  a_realign_direction :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && ted_all_realign_o.valid) |->
+      (ted_all_realign_o.forward == (pos_delta == FollowW'(1)) &&
+      ted_all_realign_o.restore == (last_valid_q && last_forward_q != ted_all_realign_o.forward)));
+
+  a_realign_not_blocked :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && ted_all_realign_o.valid) |-> !block_prev_q);
+
+  a_loop_limit :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && master_prev_q && loop_prev_q && !restart_prev_q) |->
+      (lead <= limit_prev_q && lead >= -limit_prev_q));
+
+  a_realign_one_window :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && ted_all_realign_o.valid) |=> !ted_all_realign_o.valid);
+
+  a_realign_one_pending :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && ted_all_realign_o.valid) |->
+      (realign_gap_q > RealignShiftDelay + 1 && realign_gap_q > CrossHold));
+
+  a_code_held_after_crossing :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && hold_left_q != 0 && !restart_prev_q) |-> !pos_moved);
+
+  a_slave_no_realign :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && !cfg_i.role_master) |->
+      (!ted_all_realign_o.valid && !ted_csr_phase_acquired_o));
 
 endmodule

@@ -15,6 +15,9 @@ ERR_MIN, ERR_MAX = -8192, 8191
 IRQ_IMPULSE = 7
 IRQ_DIAG_DONE = 8
 
+# Windows after the realignment window in which the errors are skipped
+REALIGN_BLOCK = (2, 44)
+
 
 def snr_of(mse):
     """SNR_p in 1/256 dB from the leading one and the six bits below it."""
@@ -34,9 +37,22 @@ class MonModel:
         self.acc_saturated = 0
         self.snr = [0xFFFF] * NUM_PAIRS
         self.impulse_event = 0
+        self.realignments = []
+        self.skipped = 0
 
-    def advance(self, errs, valid, impulse, enable, shift):
+    def blocked(self, window):
+        """The errors held in windows C + 2 to C + 44 of a realignment held in C
+        are not the channel's."""
+        first, last = REALIGN_BLOCK
+        return any(c + first <= window <= c + last for c in self.realignments)
+
+    def advance(self, errs, valid, impulse, enable, shift, window=0, realign=0):
         self.snr = [snr_of(m) for m in self.mse(shift)]
+        if realign:
+            self.realignments.append(window)
+        if self.blocked(window):
+            self.skipped += int(enable and any(valid))
+            enable = 0
         self.impulse_event = int(any(enable and valid[p] and impulse[p] for p in range(NUM_PAIRS)))
         for p in range(NUM_PAIRS):
             if enable and valid[p]:
@@ -59,7 +75,7 @@ class MonRun:
         self.model = MonModel()
         self.regs = default_regs()
         self.now = {"err": [0] * NUM_PAIRS, "valid": [0] * NUM_PAIRS,
-                    "impulse": [0] * NUM_PAIRS, "enable": 0}
+                    "impulse": [0] * NUM_PAIRS, "enable": 0, "realign": 0}
 
     def drive(self):
         now = self.now
@@ -68,6 +84,8 @@ class MonRun:
                 for p in range(NUM_PAIRS)]
         self.dut.slc_mon_out_s9_i.value = slicer_word(outs)
         self.dut.seq_mon_loop_i.value = loop_word(mse=now["enable"])
+        # realign_t is {valid, forward, restore}
+        self.dut.ted_mon_realign_i.value = now["realign"] << 2
 
     def sample(self):
         mse = int(self.dut.mon_csr_mse_o.value)
@@ -92,7 +110,8 @@ class MonRun:
         assert irq == self.model.impulse_event << IRQ_IMPULSE, \
             f"window {self.bench.window}: events {irq:#x}, impulse expected {self.model.impulse_event}"
         self.model.advance(self.now["err"], self.now["valid"], self.now["impulse"],
-                           self.now["enable"], self.regs[0x0058] & 0xF)
+                           self.now["enable"], self.regs[0x0058] & 0xF, self.bench.window,
+                           self.now["realign"])
 
 
 @cocotb.test()
@@ -110,6 +129,28 @@ async def random_errors(dut):
             run.regs[0x0058] = rng.randrange(16)
         await run.window()
     assert all(count > 0 for count in run.model.impulses)
+
+
+@cocotb.test()
+async def realignment_skips_errors(dut):
+    """Realignments at least 19 windows apart, some close enough for their
+    blocks to overlap. The errors held in each block leave the sum and the
+    impulse count alone."""
+    run = MonRun(dut, seed=11)
+    await run.start()
+    rng = run.rng
+    gap = 0
+    for _ in range(3000):
+        run.now["err"] = [rng.randrange(ERR_MIN, ERR_MAX + 1) for _ in range(NUM_PAIRS)]
+        run.now["valid"] = [int(rng.random() < 0.9) for _ in range(NUM_PAIRS)]
+        run.now["impulse"] = [int(rng.random() < 0.3) for _ in range(NUM_PAIRS)]
+        run.now["enable"] = int(rng.random() < 0.95)
+        gap -= 1
+        run.now["realign"] = int(gap <= 0 and rng.random() < 0.1)
+        if run.now["realign"]:
+            gap = rng.choice([19, 20, 30, 44, 45, 60, 200])
+        await run.window()
+    assert run.model.skipped > 500 and len(run.model.realignments) > 20
 
 
 @cocotb.test()

@@ -1,4 +1,5 @@
-"""lor_ted alone: first-precursor timing detector, restart clear and the loop filter against a Python model."""
+"""lor_ted alone: first-precursor timing detector, restart clear, the loop filter and the
+master-role follower against a Python model."""
 
 import random
 
@@ -11,32 +12,162 @@ SOFT_MIN, SOFT_MAX = -8192, 8191
 ERR_MIN, ERR_MAX = -8192, 8191
 
 
+FOLLOW_BITS = 14
+FOLLOW_MOD = 1 << FOLLOW_BITS
+CODE_BITS = 10
+CROSS_HYSTERESIS = 16
+CROSS_HOLD = 18
+LIMIT_MARGIN = CROSS_HYSTERESIS + 1
+DATA_SETTLE = 64
+HALF_SYMBOL = 1 << 23
+HOLD_STEP_MARGIN = 3
+SEQ_EXPORT = 6
+SLEW_MAX = 255
+
+
+def follow_diff(u, o):
+    """(u - o) mod 2^14 read as a signed 14-bit number."""
+    d = (u - o) % FOLLOW_MOD
+    return d - FOLLOW_MOD if d >= FOLLOW_MOD // 2 else d
+
+
 class TedModel:
+    """Timing loop and master-role follower, from the Timing loop and Master
+    role sections. The outputs of window T are read before advance(T)."""
+
     def __init__(self):
         self.err_prev = [0] * NUM_PAIRS
         self.integ = 0
         self.phase = 0
         self.saturated = 0
+        self.clamps = 0
+        # Clamps that kept an integrator step out, below and above
+        self.clamped_integ = [0, 0]
+        # Follower
+        self.pos = 0
+        self.since_step = 0
+        self.hold = 0
+        self.acq_count = 0
+        self.acquired = 0
+        self.last_forward = None
+        self.settle = 0
+        self.released = 0
+        self.hold_count = 0
+        self.hold_steps = 0
+        self.realign = (0, 0, 0)
+        self.steps = 0
+        self.blocked = 0
+        self.crossings = []
 
-    def code(self):
+    def code(self, master=0):
+        if master:
+            return self.pos & 0x3FF
         return (self.phase >> 14) & 0x3FF
 
-    def advance(self, err, rebuilt, qualify, enable, restart, ref_pair, kp, ki, target):
+    def advance(self, err, rebuilt, qualify, enable, restart, ref_pair, kp, ki, target,
+                master=0, slew=0, deadband=0, acquire=0, window=None, state=0, block=False,
+                hold_level=0, hold_step=0, mse_ref=0):
+        """block: a diagnostics search is busy or a canceller group is frozen.
+        mse_ref: the reference pair's MSE status held in this window."""
         r = ref_pair
         sign = 1 if rebuilt[r] >= 0 else -1
         ted = (target << 7) - (sign * self.err_prev[r] << 9)
         assert -(1 << 23) <= ted < (1 << 23)
+        self.realign = (0, 0, 0)
+        self.err_prev = list(err)
+        block = block or state == SEQ_EXPORT or self.settle > 0
+        self.settle = DATA_SETTLE if state == SEQ_EXPORT else max(self.settle - 1, 0)
         if restart:
             self.integ = 0
             self.phase = 0
-        elif enable and qualify[r]:
+            self.pos = 0
+            self.since_step = 0
+            self.hold = CROSS_HOLD
+            self.acq_count = 0
+            self.acquired = 0
+            self.last_forward = None
+            self.released = 0
+            self.hold_count = 0
+            return
+        held = hold_level != 0 and not self.released
+        acquired_now = self.acquired
+        d = follow_diff(self.phase >> 14, self.pos)
+
+        # Loop equations
+        integ, phase = self.integ, self.phase
+        if enable and qualify[r] and not held:
             integ = self.integ + (ted >> ki)
             if integ > (1 << 31) - 1 or integ < -(1 << 31):
                 self.saturated += 1
             integ = min(max(integ, -(1 << 31)), (1 << 31) - 1)
-            self.phase = (self.phase + (ted >> kp) + (self.integ >> 8)) % (1 << 28)
-            self.integ = integ
-        self.err_prev = list(err)
+            phase = (self.phase + (ted >> kp) + (self.integ >> 8)) % (1 << 28)
+            if acquired_now:
+                integ = self.integ
+
+        # Loop limit against the position held in this window, in the
+        # windows in which the loop runs
+        if master and enable and qualify[r] and not held:
+            limit = deadband + LIMIT_MARGIN
+            lead = follow_diff(phase >> 14, self.pos)
+            if abs(lead) > limit:
+                phase = ((self.pos + (limit if lead > 0 else -limit)) % FOLLOW_MOD) << 14
+                self.clamps += 1
+                self.clamped_integ[lead > 0] += int(integ != self.integ)
+                integ = self.integ
+        # Hold: half a symbol every STEP windows far above the release level
+        if enable and held:
+            if mse_ref < 1 << (hold_level + HOLD_STEP_MARGIN):
+                self.hold_count = 0
+            elif hold_step and self.hold_count + 1 >= hold_step:
+                phase = (phase + HALF_SYMBOL) % (1 << 28)
+                self.hold_count = 0
+                self.hold_steps += 1
+            else:
+                self.hold_count = min(self.hold_count + 1, 0xFFFF)
+        if enable and mse_ref < 1 << hold_level:
+            self.released = 1
+        self.integ, self.phase = integ, phase
+
+        if master and enable:
+            # Acquisition counts the enabled windows inside the deadband
+            if abs(d) <= deadband:
+                self.acq_count = min(self.acq_count + 1, acquire)
+            else:
+                self.acq_count = 0
+            if acquire != 0 and self.acq_count == acquire:
+                self.acquired = 1
+            self._follow(d, slew, deadband, window, acquired_now, block)
+        else:
+            self.acquired = 0
+
+    def _follow(self, d, slew, deadband, window, acquired, block):
+        allowed = self.hold == 0 and (not acquired or self.since_step >= max(slew, 1))
+        step = 0
+        if allowed:
+            if d > deadband:
+                step = 1
+            elif d < -deadband:
+                step = -1
+        new_pos = (self.pos + step) % FOLLOW_MOD
+        crossing = step != 0 and (new_pos >> CODE_BITS) != (self.pos >> CODE_BITS)
+        if crossing and (abs(d) <= deadband + CROSS_HYSTERESIS or block):
+            if block and abs(d) > deadband + CROSS_HYSTERESIS:
+                self.blocked += 1
+            step, new_pos, crossing = 0, self.pos, False
+        self.hold = max(self.hold - 1, 0)
+        if step:
+            self.pos = new_pos
+            self.since_step = 1
+            self.steps += 1
+        else:
+            self.since_step = min(self.since_step + 1, SLEW_MAX)
+        if crossing:
+            forward = step > 0
+            restore = self.last_forward is not None and self.last_forward != forward
+            self.realign = (1, int(forward), int(restore))
+            self.last_forward = forward
+            self.hold = CROSS_HOLD
+            self.crossings.append((window, forward, restore))
 
 
 def random_value(rng, extreme):
@@ -51,6 +182,7 @@ async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern
     bench = WindowBench(dut)
     model = TedModel()
     regs = default_regs()
+    regs[0x00EC] = 0
     now = {}
 
     def new_inputs():
@@ -135,6 +267,7 @@ async def target_alone_moves_the_phase(dut):
     rate set by the target and the gains alone."""
     bench = WindowBench(dut)
     regs = default_regs()
+    regs[0x00EC] = 0
     regs[0x0048] = 4 << 16 | 31 << 24
     regs[0x00C0] = 200
 
@@ -153,3 +286,430 @@ async def target_alone_moves_the_phase(dut):
                                                          int(dut.phase_q.value)))
     # ted = 25600 every window: prop step 1600, integ step 25600 >> 31 = 0
     assert seen == (0, windows * 1600), seen
+
+
+# Master role. The phase is steered through the detector: with TARGET 0, a
+# positive symbol and a constant error e, ted = -512 e, so with KP 4 the code
+# moves by -e / 512 per qualified window.
+CTRL = 0x0004
+LOOP_GAIN = 0x0048
+TED_CTRL = 0x00C0
+TED_ACQUIRE = 0x00C4
+FROZEN_GROUPS = (0x0030, 0x0034, 0x0038)
+TED_HOLD = 0x00EC
+FREEZE = 1 << 31
+DRIFT_KP = 4
+SEQ_FFE, SEQ_DATA = 3, 7
+
+
+def drift_error(codes_per_window):
+    return max(min(round(-512 * codes_per_window), ERR_MAX), ERR_MIN)
+
+
+def ted_ctrl(slew, deadband, target=0):
+    return deadband << 16 | slew << 8 | target
+
+
+class MasterRun:
+    """Steps lor_ted window by window against TedModel. Each window the code,
+    realignment and acquired bit seen in slot 1 must match the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.bench = WindowBench(dut)
+        self.model = TedModel()
+        self.regs = default_regs()
+        self.regs[CTRL] = 1 << 2
+        self.regs[LOOP_GAIN] = DRIFT_KP << 16 | 31 << 24
+        self.regs[TED_CTRL] = ted_ctrl(1, 0)
+        self.regs[TED_ACQUIRE] = 0
+        self.regs[TED_HOLD] = 0
+        self.now = dict(err=[0] * NUM_PAIRS, rebuilt=[512] * NUM_PAIRS, qualify=[1] * NUM_PAIRS,
+                        enable=0, restart=0, state=SEQ_FFE, diag_busy=0, mse=[0] * NUM_PAIRS)
+        self.seen = []
+
+    def drive(self):
+        self.bench.set_cfg(self.regs)
+        now = self.now
+        self.dut.slc_ted_out_s9_i.value = slicer_word(
+            [{"err": e, "rebuilt": x} for e, x in zip(now["err"], now["rebuilt"])])
+        self.dut.slc_ted_qualify_i.value = sum(q << p for p, q in enumerate(now["qualify"]))
+        self.dut.seq_ted_loop_i.value = loop_word(ted=now["enable"])
+        self.dut.seq_ted_restart_i.value = now["restart"]
+        self.dut.seq_ted_state_i.value = now["state"]
+        self.dut.mon_ted_diag_busy_i.value = now["diag_busy"]
+        self.dut.mon_ted_mse_i.value = sum(m << (32 * p) for p, m in enumerate(now["mse"]))
+
+    async def start(self):
+        await self.bench.start(self.drive)
+
+    def _sample(self):
+        dut = self.dut
+        realign = int(dut.ted_all_realign_o.value)
+        return dict(code=int(dut.ted_afe_phase_o.value),
+                    realign=(realign >> 2 & 1, realign >> 1 & 1, realign & 1),
+                    acquired=int(dut.ted_csr_phase_acquired_o.value),
+                    u=int(dut.phase_q.value) >> 14, pos=int(dut.follow_pos_q.value),
+                    integ=to_signed(int(dut.integ_q.value), 32))
+
+    async def step(self, drift=None, **inputs):
+        """Run one window. drift sets every pair's error for a phase drift in
+        codes per window, the other keywords set inputs directly and hold
+        them, except restart, which lasts one window."""
+        if drift is not None:
+            self.now["err"] = [drift_error(drift)] * NUM_PAIRS
+        self.now["restart"] = 0
+        self.now.update(inputs)
+        window = self.bench.window + 1
+        seen = await self.bench.step(drive=self.drive, sample=self._sample)
+        m, regs, now = self.model, self.regs, self.now
+        master = regs[CTRL] >> 2 & 1
+        frozen = any(regs[a] & FREEZE for a in FROZEN_GROUPS)
+        expected = dict(code=m.code(master), realign=m.realign, acquired=m.acquired,
+                        u=m.phase >> 14, pos=m.pos, integ=m.integ)
+        assert seen == expected, f"window {window}: saw {seen}, expected {expected}"
+        seen["window"] = window
+        self.seen.append(seen)
+        m.advance(now["err"], now["rebuilt"], now["qualify"], now["enable"], now["restart"],
+                  regs[CTRL] >> 4 & 3, regs[LOOP_GAIN] >> 16 & 31, regs[LOOP_GAIN] >> 24 & 31,
+                  regs[TED_CTRL] & 0xFF, master, regs[TED_CTRL] >> 8 & 0xFF,
+                  regs[TED_CTRL] >> 16 & 7, regs[TED_ACQUIRE], window, now["state"],
+                  bool(now["diag_busy"] or frozen), regs[TED_HOLD] & 0x1F, regs[TED_HOLD] >> 16,
+                  now["mse"][regs[CTRL] >> 4 & 3])
+        return seen
+
+    def crossings(self):
+        return [(s["window"], s["realign"][1], s["realign"][2])
+                for s in self.seen if s["realign"][0]]
+
+
+@cocotb.test()
+async def follower_random(dut):
+    """Drift segments in both directions around the code boundary with random
+    slew, deadband, acquisition, hold, crossing blocks, qualify, enable and
+    restarts."""
+    rng = random.Random(11)
+    run = MasterRun(dut)
+    await run.start()
+    acquired = 0
+    restarts = 0
+    for _ in range(40):
+        run.regs[TED_CTRL] = ted_ctrl(rng.choice([0, 1, 1, 2, 3, 5, 8]), rng.randrange(8),
+                                      rng.choice([0, 0, 3, 200]))
+        run.regs[TED_ACQUIRE] = rng.choice([0, 3, 20, 100])
+        run.regs[LOOP_GAIN] = rng.randrange(3, 6) << 16 | rng.randrange(10, 32) << 24
+        drift = rng.uniform(-3, 3) if rng.random() < 0.8 else 0.0
+        run.now["state"] = rng.choice([3, 4, 5, 5, 6, 7, 7])
+        run.now["diag_busy"] = int(rng.random() < 0.1)
+        run.now["mse"] = [rng.choice([0, 900, 5000, 70000, (1 << 32) - 1])
+                          for _ in range(NUM_PAIRS)]
+        if rng.random() < 0.3:
+            run.regs[TED_HOLD] = rng.choice([0, 10, 29, 31]) | rng.choice([0, 1, 7, 40]) << 16
+        for address in FROZEN_GROUPS:
+            set_freeze(address, rng.random() < 0.05)(run)
+        for _ in range(rng.randrange(40, 250)):
+            noise = rng.uniform(-0.5, 0.5)
+            restart = int(rng.random() < 0.002)
+            restarts += restart
+            rebuilt = [rng.choice([512, 512, 512, -512])] * NUM_PAIRS
+            seen = await run.step(drift=drift + noise, rebuilt=rebuilt,
+                                  qualify=[int(rng.random() < 0.9)] * NUM_PAIRS,
+                                  enable=int(rng.random() < 0.97), restart=restart)
+            acquired += seen["acquired"]
+    crossings = run.crossings()
+    forward = [c for c in crossings if c[1]]
+    backward = [c for c in crossings if not c[1]]
+    restored = [c for c in crossings if c[2]]
+    assert forward and backward and restored, crossings
+    assert acquired and restarts and run.model.steps > 200, (acquired, restarts, run.model.steps)
+    assert run.model.blocked and all(run.model.clamped_integ), (run.model.blocked,
+                                                                 run.model.clamped_integ)
+    assert run.model.hold_steps and run.model.released, run.model.hold_steps
+
+
+@cocotb.test()
+async def follower_slew_and_deadband(dut):
+    """Before acquisition the follower steps in every window. Once acquired a
+    fast drift is followed one code per SLEW windows, the loop phase is held
+    within DEADBAND + 17 codes of the position, and a settled phase leaves the
+    follower exactly DEADBAND codes behind."""
+    run = MasterRun(dut)
+    slew, deadband = 5, 3
+    run.regs[TED_CTRL] = ted_ctrl(slew, deadband)
+    await run.start()
+
+    def moves(seen):
+        return [s["window"] for prev, s in zip(seen, seen[1:]) if s["code"] != prev["code"]]
+
+    for _ in range(200):
+        await run.step(drift=0.9, enable=1)
+    gaps = {b - a for a, b in zip(moves(run.seen), moves(run.seen)[1:])}
+    assert gaps == {1, 2}, gaps
+    run.regs[TED_ACQUIRE] = 1
+    for _ in range(100):
+        seen = await run.step(drift=0.0, enable=1)
+    assert seen["acquired"] == 1
+    first = len(run.seen)
+    for _ in range(300):
+        await run.step(drift=2.0, enable=1)
+    fast = moves(run.seen[first + 2:])
+    gaps = {b - a for a, b in zip(fast, fast[1:])}
+    assert len(fast) >= 50 and gaps == {slew}, (len(fast), gaps)
+    leads = {follow_diff(s["u"], prev["pos"])
+             for prev, s in zip(run.seen[first:], run.seen[first + 1:])}
+    assert max(leads) == deadband + LIMIT_MARGIN and run.model.clamps > 100, \
+        (leads, run.model.clamps)
+    for _ in range(4000):
+        seen = await run.step(drift=0.0, enable=1)
+    diff = follow_diff(seen["u"], seen["pos"])
+    assert diff == deadband, f"settled {diff} codes behind, deadband {deadband}"
+
+
+async def crossing_case(dut, drift, deadband):
+    """Drift slowly across a symbol boundary. The crossing waits for
+    DEADBAND + 17 codes and the code then holds for eight windows."""
+    run = MasterRun(dut)
+    run.regs[TED_CTRL] = ted_ctrl(1, deadband)
+    await run.start()
+    for _ in range(9000):
+        seen = await run.step(drift=drift, enable=1)
+        if seen["realign"][0]:
+            break
+    crossing = run.crossings()
+    assert len(crossing) == 1, crossing
+    window, forward, restore = crossing[0]
+    assert (forward, restore) == (int(drift > 0), 0)
+    before = [s for s in run.seen if s["window"] == window - 1][0]
+    assert before["code"] == (1023 if forward else 0)
+    # The difference that allowed the crossing was seen in window C - 1
+    diff = follow_diff(before["u"], before["pos"])
+    assert abs(diff) == deadband + CROSS_HYSTERESIS + 1, diff
+    waited = [s for s in run.seen if s["code"] == before["code"] and s["window"] < window]
+    assert len(waited) > 8 * CROSS_HYSTERESIS - 8
+    for _ in range(CROSS_HOLD + 3):
+        await run.step(drift=drift, enable=1)
+    codes = [s["code"] for s in run.seen if s["window"] >= window]
+    assert len(set(codes[:CROSS_HOLD + 1])) == 1 and codes[CROSS_HOLD + 1] != codes[0], codes
+
+
+@cocotb.test()
+async def crossing_forward(dut):
+    await crossing_case(dut, drift=0.125, deadband=2)
+
+
+@cocotb.test()
+async def crossing_backward(dut):
+    await crossing_case(dut, drift=-0.125, deadband=5)
+
+
+@cocotb.test()
+async def restore_flag_over_restart(dut):
+    """Forward, back, forward again restore; a restart forgets the direction."""
+    run = MasterRun(dut)
+    run.regs[TED_CTRL] = ted_ctrl(1, 1)
+    await run.start()
+
+    async def until_crossing(drift, limit=3000):
+        for _ in range(limit):
+            seen = await run.step(drift=drift, enable=1)
+            if seen["realign"][0]:
+                return seen["realign"]
+        raise AssertionError("no crossing")
+
+    assert await until_crossing(-1.0) == (1, 0, 0)
+    assert await until_crossing(1.0) == (1, 1, 1)
+    assert await until_crossing(-1.0) == (1, 0, 1)
+    assert await until_crossing(-1.0, limit=5000) == (1, 0, 0)
+    await run.step(enable=0, restart=1)
+    seen = await run.step(enable=0)
+    assert (seen["pos"], seen["u"]) == (0, 0)
+    assert await until_crossing(1.0) == (1, 1, 0)
+
+
+@cocotb.test()
+async def acquisition_holds_the_integrator(dut):
+    """PHASE_ACQUIRED sets after TED_ACQUIRE windows inside the deadband, the
+    integrator then holds while the phase still moves, and the bit clears when
+    the loop is disabled or restarts."""
+    run = MasterRun(dut)
+    acquire = 50
+    run.regs[TED_CTRL] = ted_ctrl(1, 2)
+    run.regs[LOOP_GAIN] = 8 << 16 | 31 << 24
+    await run.start()
+    for _ in range(10):
+        await run.step(enable=0)
+    # Move away from the symbol boundary and settle with acquisition off
+    for _ in range(200):
+        await run.step(err=[-4000] * NUM_PAIRS, enable=1)
+    for _ in range(300):
+        seen = await run.step(err=[0] * NUM_PAIRS, enable=1)
+    assert 20 < seen["pos"] < 1000 and abs(follow_diff(seen["u"], seen["pos"])) <= 2, seen
+    run.regs[TED_ACQUIRE] = acquire
+    run.regs[LOOP_GAIN] = 8 << 16 | 12 << 24
+    start = run.bench.window + 1
+    for _ in range(acquire + 5):
+        await run.step(enable=1)
+    first = [s["window"] for s in run.seen if s["acquired"]][0]
+    assert first == start + acquire, (first, start)
+    held = run.seen[-1]["integ"]
+    for _ in range(200):
+        seen = await run.step(err=[300] * NUM_PAIRS, enable=1)
+    assert seen["integ"] == held and seen["acquired"] == 1, (seen, held)
+    assert run.model.integ + (-512 * 300 >> 12) * 200 != held
+    assert abs(follow_diff(seen["u"], run.seen[-200]["u"])) > 5
+    await run.step(enable=0)
+    seen = await run.step(enable=0)
+    assert seen["acquired"] == 0
+    for _ in range(400):
+        seen = await run.step(err=[0] * NUM_PAIRS, enable=1)
+    assert seen["acquired"] == 1
+    await run.step(enable=0, restart=1)
+    seen = await run.step(enable=0)
+    assert (seen["acquired"], seen["integ"], seen["pos"]) == (0, 0, 0)
+    # A disabled window keeps the count
+    for _ in range(20):
+        await run.step(enable=1)
+    for _ in range(5):
+        await run.step(enable=0)
+    start = run.bench.window + 1
+    for _ in range(acquire - 20 + 3):
+        await run.step(enable=1)
+    first = [s["window"] for s in run.seen if s["acquired"] and s["window"] >= start][0]
+    assert first == start + acquire - 20, (first, start)
+
+
+@cocotb.test()
+async def slave_role_unchanged(dut):
+    """In the slave role the code is phi[23:14] and there is neither a
+    realignment nor an acquired phase, whatever the follower settings."""
+    rng = random.Random(12)
+    run = MasterRun(dut)
+    run.regs[CTRL] = 0
+    run.regs[TED_ACQUIRE] = 1
+    await run.start()
+    for _ in range(3000):
+        seen = await run.step(drift=1.5 + rng.uniform(-4, 4), enable=1)
+        assert seen["realign"] == (0, 0, 0) and seen["acquired"] == 0
+    assert seen["pos"] == 0 and len({s["code"] for s in run.seen}) > 500
+
+
+async def blocked_crossing(dut, block, release, expected_delay=1):
+    """Drive the position to code 1023 with a crossing block on, hold it there
+    for a while, release the block and expect the realignment right after."""
+    run = MasterRun(dut)
+    run.regs[TED_CTRL] = ted_ctrl(1, 2)
+    block(run)
+    await run.start()
+    for _ in range(1200):
+        seen = await run.step(drift=1.0, enable=1)
+        if seen["code"] == 1023:
+            break
+    for _ in range(60):
+        seen = await run.step(drift=1.0, enable=1)
+        assert seen["code"] == 1023 and seen["realign"] == (0, 0, 0), seen
+    assert run.model.blocked > 30
+    release(run)
+    first = run.bench.window + 1
+    for _ in range(expected_delay + 5):
+        await run.step(drift=1.0, enable=1)
+    assert run.crossings() == [(first + expected_delay, 1, 0)], (run.crossings(), first)
+
+
+def set_freeze(address, value):
+    def apply(run):
+        run.regs[address] = run.regs[address] | FREEZE if value else run.regs[address] & ~FREEZE
+    return apply
+
+
+@cocotb.test()
+async def no_crossing_in_export(dut):
+    def block(run):
+        run.now["state"] = SEQ_EXPORT
+
+    def release(run):
+        run.now["state"] = SEQ_DATA
+
+    # The first 64 data windows after the announcement block as well
+    await blocked_crossing(dut, block, release, expected_delay=DATA_SETTLE + 1)
+
+
+@cocotb.test()
+async def no_crossing_during_diagnostics(dut):
+    def block(run):
+        run.now["diag_busy"] = 1
+
+    def release(run):
+        run.now["diag_busy"] = 0
+
+    await blocked_crossing(dut, block, release)
+
+
+@cocotb.test()
+async def no_crossing_while_frozen(dut):
+    for address in FROZEN_GROUPS:
+        await blocked_crossing(dut, set_freeze(address, 1), set_freeze(address, 0))
+
+
+@cocotb.test()
+async def restart_loads_the_hold(dut):
+    """After a restart the follower waits CROSS_HOLD enabled windows before its
+    first step."""
+    run = MasterRun(dut)
+    run.regs[TED_CTRL] = ted_ctrl(1, 0)
+    await run.start()
+    for _ in range(50):
+        await run.step(drift=1.0, enable=1)
+    await run.step(enable=0, restart=1)
+    for _ in range(5):
+        await run.step(enable=0)
+    start = run.bench.window + 1
+    for _ in range(CROSS_HOLD + 5):
+        await run.step(drift=1.0, enable=1)
+    first = [s["window"] for s in run.seen if s["window"] >= start and s["pos"] != 0][0]
+    assert first == start + CROSS_HOLD + 1, (first, start)
+
+
+@cocotb.test()
+async def hold_until_trained(dut):
+    """The loop stays held while the reference MSE is at or above 2^LEVEL and
+    runs from the window after it falls below. A pair between the release level
+    and eight times it is never stepped."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = 1 << 4
+    run.regs[LOOP_GAIN] = DRIFT_KP << 16 | 12 << 24
+    run.regs[TED_HOLD] = 10 | 3 << 16
+    await run.start()
+    mse = [100000, 5000, 100000, 100000]
+    for _ in range(300):
+        seen = await run.step(drift=1.0, enable=1, mse=mse)
+        assert (seen["u"], seen["integ"]) == (0, 0), seen
+    release = run.bench.window + 1
+    await run.step(drift=1.0, enable=1, mse=[100000, 1023, 100000, 100000])
+    for _ in range(20):
+        seen = await run.step(drift=1.0, enable=1, mse=[100000] * 4)
+    moved = [s["window"] for s in run.seen if s["u"] != 0]
+    assert moved[0] == release + 2, (moved[0], release)
+    assert run.model.hold_steps == 0
+
+
+@cocotb.test()
+async def hold_steps_half_a_symbol(dut):
+    """Far above the level the held phase moves by half a symbol every STEP
+    enabled windows, and a restart clears the count and the release."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = 0
+    step = 100
+    run.regs[TED_HOLD] = 10 | step << 16
+    await run.start()
+    for _ in range(10):
+        await run.step(enable=0, mse=[1 << 13] * 4)
+    start = run.bench.window + 1
+    for _ in range(3 * step + 5):
+        await run.step(drift=1.0, enable=1)
+    jumps = [(s["window"], s["code"]) for prev, s in zip(run.seen, run.seen[1:])
+             if s["code"] != prev["code"]]
+    assert jumps == [(start + step, 512), (start + 2 * step, 0), (start + 3 * step, 512)], jumps
+    await run.step(enable=0, restart=1)
+    for _ in range(step + 5):
+        seen = await run.step(drift=1.0, enable=1)
+    assert seen["code"] == 512 and run.model.hold_steps == 4
