@@ -235,8 +235,7 @@ Cases found while specifying the master role
 --------------------------------------------
 
 These cases were found by working the master-role rules through window by
-window while the specification's Master role section was written. The
-section has not had an independent review.
+window while the specification's Master role section was written.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +256,8 @@ section has not had an independent review.
      - The line keeps one word per window ahead of the main tap and closes
        the gap behind it, so the main tap never skips a word and only the
        skipped partner symbol gets a placeholder.
-     - Not written yet
+     - FFE unit bench (gap close against its own model), model tests of the
+       FFE gap
    * - M-2
      - An LMS update read in window ``S - 2`` writes in slot 2 of window
        ``S - 1``, at the same edge as the canceller shift, so the written
@@ -265,7 +265,8 @@ section has not had an independent review.
      - High
      - Qualify is low from ``S - 2``, and coefficient window writes served
        in ``S - 2`` and ``S - 1`` wait one round.
-     - Not written yet
+     - LMS unit test ``window_realign``, checker assertion that no write-back
+       lands in ``S - 1`` or ``S``
    * - M-3
      - A forward realignment is followed, after a start-up restart, by a
        backward one. The end guard still holds the tap dropped before the
@@ -273,10 +274,103 @@ section has not had an independent review.
      - Medium
      - A realignment restores only when the previous one went the other way
        with no restart between them, and ``lor_ted`` sends that flag.
-     - Not written yet
+     - Canceller unit tests of restore and zero fill, timing unit tests of
+       the restore flag over a restart
    * - M-4
      - A restart clears the phase while its whole-symbol part is nonzero,
        which looks like a crossing and would shift the cleared cancellers.
      - Low
      - The clear of a restart is not a crossing.
-     - Not written yet
+     - Timing unit tests (restart with a nonzero whole-symbol part)
+
+Review of the master role
+-------------------------
+
+The Master role section was then given to a reviewer who had no part in it,
+with only the requirements, the specification and the interface document.
+The cases below are the faults that the reviewer showed, with the fix that
+was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - A backward realignment between the data announcement and the switch
+       shifts every later index by one partner symbol, so the first precoded
+       symbol is sliced in training mode.
+     - High
+     - No crossing in the export state or in windows ``T_a + 1`` to
+       ``T_a + 64``, and in the master role the PCS must not announce in
+       the first 32 windows of export.
+     - Timing unit tests of the crossing block, model tests
+   * - R3-2
+     - Two pairs of the 30 m channel of seed 3 reach only 24 dB when they
+       lock on the symbol with the largest sample, and nothing picks the
+       better alignment.
+     - High
+     - Not fixed (known issues)
+     - ``bound.py``
+   * - R3-3
+     - With the hold counter cleared by a restart, a crossing can land
+       inside the restart clear round and leave taps uncleared.
+     - Medium
+     - A restart loads the hold counter with 18.
+     - Timing unit tests, model tests
+   * - R3-4
+     - Two realignments 19 windows apart. A qualify block kept for the
+       newest one only raises qualify while the first one's errors are
+       still wrong.
+     - Medium
+     - The block is a counter reloaded at each realignment, so two blocks
+       give their union.
+     - Slicer unit test ``realign_block``, model tests
+   * - R3-5
+     - The kept head/tail difference goes stale when the first tail tap
+       adapts or is written between a forward and a restoring backward
+       shift, and brings back a wrong head tap.
+     - Medium
+     - The guard is the old head tap, used only while the first tail tap
+       still holds the value converted into it.
+     - Canceller unit tests, model tests
+   * - R3-6
+     - A coefficient write carried past a realignment takes 30 cycles, more
+       than the 18 the interface promised.
+     - Medium
+     - The interface states 30 cycles and lists the case.
+     - LMS unit test ``window_realign``, readback checker
+   * - R3-7
+     - A burst read of all echo taps, or a diagnostics scan, that straddles
+       a canceller shift returns one tap twice and loses another.
+     - Medium
+     - No crossing while a search is busy or a canceller group is frozen.
+     - Timing unit tests of the crossing block
+   * - R3-8
+     - The realignment spans were written for a main tap of 4, so another
+       main tap leaves contaminated errors qualified.
+     - Medium
+     - The spans are written in terms of ``M`` and derived from
+       ``FfeMainTap``.
+     - Model tests with the main tap at 6
+   * - R3-9
+     - The start-up budget table gave durations that were not the register
+       reset values.
+     - Medium
+     - One set of values in the specification.
+     - Document change
+   * - R3-10
+     - The MSE average and the impulse counters take the errors that a
+       realignment makes wrong, which can fail the export check.
+     - Medium
+     - Both skip the errors of the realignment block.
+     - Monitor unit tests, model tests
+   * - R3-11
+     - The text left the round-phase counter's value in window 0 open.
+     - Low
+     - Stated as 0.
+     - Document change
