@@ -99,6 +99,7 @@ module lor_top
   logic [PhaseCodeW-1:0] ted_afe_phase_q;
   realign_t ted_all_realign_q;
   logic ted_csr_phase_acquired_q;
+  logic mon_csr_diag_busy_q;
   logic [NumPairs-1:0][PgaW-1:0] rxf_afe_pga_q;
   logic [NumPairs-1:0][31:0] mon_csr_mse_q;
   logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_q;
@@ -128,6 +129,7 @@ module lor_top
       .pcs_tx_i(pcs_tx_i),
       .pcs_lpi_i(pcs_lpi_i),
       .pcs_data_start_i(pcs_data_start_i),
+      .ted_afe_realign_i(ted_all_realign_q),
       .cfg_i(csr_all_cfg_q),
       .afe_all_tb_o(afe_all_tb),
       .afe_rxf_adc_s0_o(afe_rxf_adc_s0),
@@ -147,6 +149,7 @@ module lor_top
       .rst_ni(dp_rst_n),
       .tb_i(afe_all_tb),
       .afe_ec_txline_s0_i(afe_all_txline_s0),
+      .ted_ec_realign_i(ted_all_realign_q),
       .ec_rxf_est_s4_o(ec_rxf_est_s4),
       .ec_lms_coef_o(ec_lms_coef),
       .lms_ec_coef_i(lms_ec_coef),
@@ -159,6 +162,7 @@ module lor_top
       .rst_ni(dp_rst_n),
       .tb_i(afe_all_tb),
       .afe_nx_txline_s0_i(afe_all_txline_s0),
+      .ted_nx_realign_i(ted_all_realign_q),
       .nx_rxf_est_s4_o(nx_rxf_est_s4),
       .nx_lms_coef_o(nx_lms_coef),
       .lms_nx_coef_i(lms_nx_coef),
@@ -193,6 +197,7 @@ module lor_top
       .rst_ni(dp_rst_n),
       .tb_i(afe_all_tb),
       .cfg_i(csr_all_cfg_q),
+      .ted_ffe_realign_i(ted_all_realign_q),
       .rxf_ffe_x_s6_i(rxf_ffe_x_s6),
       .ffe_all_soft_s8_o(ffe_all_soft_s8),
       .ffe_lms_xline_s6_o(ffe_lms_xline_s6),
@@ -209,6 +214,7 @@ module lor_top
       .cfg_i(csr_all_cfg_q),
       .seq_slc_state_i(seq_all_state_q),
       .seq_slc_loop_i(seq_all_loop_q),
+      .ted_slc_realign_i(ted_all_realign_q),
       .ffe_slc_soft_s8_i(ffe_all_soft_s8),
       .rxf_slc_clip_block_i(rxf_slc_clip_block_q),
       .slc_all_out_s9_o(slc_all_out_s9),
@@ -230,6 +236,7 @@ module lor_top
       .cfg_i(csr_all_cfg_q),
       .seq_lms_group_i(seq_lms_group_q),
       .seq_lms_restart_i(seq_all_restart_q),
+      .ted_lms_realign_i(ted_all_realign_q),
       .rxf_lms_gain_i(rxf_csr_gain_q),
       .afe_lms_txline_s0_i(afe_all_txline_s0),
       .ffe_lms_xline_s6_i(ffe_lms_xline_s6),
@@ -259,10 +266,15 @@ module lor_top
       .tb_i(afe_all_tb),
       .cfg_i(csr_all_cfg_q),
       .seq_ted_loop_i(seq_all_loop_q),
+      .seq_ted_state_i(seq_all_state_q),
       .seq_ted_restart_i(seq_all_restart_q),
+      .mon_ted_diag_busy_i(mon_csr_diag_busy_q),
+      .mon_ted_mse_i(mon_csr_mse_q),
       .slc_ted_out_s9_i(slc_all_out_s9),
       .slc_ted_qualify_i(slc_all_qualify),
-      .ted_afe_phase_o(ted_afe_phase_q)
+      .ted_afe_phase_o(ted_afe_phase_q),
+      .ted_all_realign_o(ted_all_realign_q),
+      .ted_csr_phase_acquired_o(ted_csr_phase_acquired_q)
   );
 
   // Start-up sequencer
@@ -293,7 +305,6 @@ module lor_top
 
   // Monitor and cable diagnostics
   logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_q;
-  logic mon_csr_diag_busy_q;
   logic [7:0] mon_csr_diag_tap_q;
   logic [DiagAmpW-1:0] mon_csr_diag_amplitude_q;
   logic [DiagDistW-1:0] mon_csr_diag_distance_q;
@@ -306,6 +317,7 @@ module lor_top
       .cfg_i(csr_all_cfg_q),
       .seq_mon_loop_i(seq_all_loop_q),
       .slc_mon_out_s9_i(slc_all_out_s9),
+      .ted_mon_realign_i(ted_all_realign_q),
       .ec_mon_coef_i(ec_lms_coef),
       .mon_csr_mse_o(mon_csr_mse_q),
       .mon_csr_impulse_count_o(mon_csr_impulse_count_q),
@@ -333,6 +345,7 @@ module lor_top
     dp_csr_status.clip_count = rxf_csr_clip_count_q;
     dp_csr_status.impulse_count = mon_csr_impulse_count_q;
     dp_csr_status.gain = rxf_csr_gain_q;
+    dp_csr_status.phase_acquired = ted_csr_phase_acquired_q;
     dp_csr_status.mse_alarm = seq_csr_mse_alarm_q;
     dp_csr_status.restart_count = seq_csr_restart_count_q;
     dp_csr_status.retrain_count = seq_csr_retrain_count_q;

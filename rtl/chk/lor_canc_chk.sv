@@ -1,8 +1,9 @@
 // Canceller checker, bound into every lor_canc_core
-
-// The assertions sample the reset through disable iff, which Verilator counts
-// as a synchronous use of an asynchronous reset.
-/* verilator lint_off SYNCASYNCNET */
+//
+// The checker keeps its own copy of every coefficient, moved by the update
+// port writes and by the realignment shifts, and compares
+// the registers, the product rows, the tree stages, the accumulator and the
+// estimate with exact sums over that copy.
 module lor_canc_chk
   import lor_pkg::*;
 #(
@@ -21,6 +22,7 @@ module lor_canc_chk
     input timebase_t tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumTaps-1:0][TxW-1:0] txline_s0_i,
+    input realign_t realign_i,
     input logic [EstW-1:0] est_s4_o,
     input logic [NumLmsLanes-1:0][CoefW-1:0] lms_coef_o,
     input logic [NumLmsLanes-1:0][CoefW-1:0] lms_coef_i,
@@ -37,6 +39,7 @@ module lor_canc_chk
   localparam int unsigned NumLanes = (NumTaps + SlotsPerSym - 1) / SlotsPerSym;
   localparam int unsigned HeadLanes = (HeadTaps + SlotsPerSym - 1) / SlotsPerSym;
   localparam int unsigned TailLanes = NumLanes - HeadLanes;
+  localparam int unsigned TailTaps = NumTaps - HeadTaps;
   localparam int unsigned HeadRegW = HeadStatedW + GuardW;
   localparam int unsigned TailRegW = TailStatedW + GuardW;
   localparam longint unsigned HeadProdMax = longint'(1) << (HeadStatedW + TxW - 2);
@@ -51,10 +54,14 @@ module lor_canc_chk
     return low[width-1] ? low - (longint'(1) << width) : low;
   endfunction
 
-  function automatic longint sat_est(longint value);
-    if (value > smax(EstW)) return smax(EstW);
-    if (value < smin(EstW)) return smin(EstW);
+  function automatic longint sat_width(longint value, int unsigned width);
+    if (value > smax(width)) return smax(width);
+    if (value < smin(width)) return smin(width);
     return value;
+  endfunction
+
+  function automatic longint sat_est(longint value);
+    return sat_width(value, EstW);
   endfunction
 
   // Cycles since reset, so unreset pipeline registers are checked once filled.
@@ -71,18 +78,112 @@ module lor_canc_chk
     end
   end
 
-  // Simulation starts from random state and Verilator may see a clock edge
-  // at time 0, before any reset edge, so nothing counts as aged until a reset
-  // has been seen. The initial value is simulation-only, like this module.
-  /* verilator lint_off PROCASSINIT */
-  logic seen_reset_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  logic in_reset;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) seen_reset_q <= 1'b1;
+  lor_chk_reset_seen u_reset_seen (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_reset_o(in_reset)
+  );
+
+  assign age = in_reset ? 3'd0 : age_q;
+
+  // Pending realignment, shifting at the end of window C + 3
+  longint window_count_q;
+  longint shift_window_count_q;
+  logic   pending_q;
+  logic   pending_forward_q;
+  logic   pending_restore_q;
+  logic   after_shift_q;
+  logic   shift_now;
+  logic   write_quiet;
+
+  assign shift_now   = pending_q && tb_i.win_edge && window_count_q == shift_window_count_q;
+  assign write_quiet = (pending_q && window_count_q == shift_window_count_q) || after_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= 0;
+      shift_window_count_q <= 0;
+      pending_q <= 1'b0;
+      pending_forward_q <= 1'b0;
+      pending_restore_q <= 1'b0;
+      after_shift_q <= 1'b0;
+    end else begin
+      if (tb_i.win_edge) window_count_q <= window_count_q + 1;
+      if (shift_now) begin
+        pending_q <= 1'b0;
+      end
+      if (tb_i.win_edge && realign_i.valid) begin
+        pending_q <= 1'b1;
+        pending_forward_q <= realign_i.forward;
+        pending_restore_q <= realign_i.restore;
+        shift_window_count_q <= window_count_q + longint'(RealignShiftDelay) - 1;
+      end
+      if (shift_now) begin
+        after_shift_q <= 1'b1;
+      end else if (tb_i.win_edge) begin
+        after_shift_q <= 1'b0;
+      end
+    end
   end
 
-  assign age = seen_reset_q ? age_q : 3'd0;
+  a_realign_single :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      tb_i.win_edge && realign_i.valid |-> !pending_q)
+  else $error("%m: realignment while another is pending");
+
+  a_shift_write :
+  assert property (@(posedge clk_i) disable iff (in_reset) shift_now |-> lms_wen_i == '0)
+  else $error("%m: update port write at the shift edge");
+
+  a_shift_quiet :
+  assert property (@(posedge clk_i) disable iff (in_reset) write_quiet |-> lms_wen_i == '0)
+  else $error("%m: update port write in the window before or after the shift edge");
+
+  // Reference coefficients. A write replaces a register, and a realignment
+  // moves every register by one tap.
+  longint ref_q[NumTaps];
+  longint end_guard_q;
+  longint boundary_guard_q;
+  longint boundary_converted;
+  logic [NumTaps-1:0] tap_hit;
+  longint tap_wdata[NumTaps];
+
+  assign boundary_converted = sat_width(boundary_guard_q >>> TailShift, TailRegW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int tap = 0; tap < NumTaps; tap++) ref_q[tap] <= 0;
+      end_guard_q <= 0;
+      boundary_guard_q <= 0;
+    end else if (shift_now && pending_forward_q) begin
+      ref_q[0] <= pending_restore_q ? end_guard_q : 0;
+      for (int tap = 1; tap < NumTaps; tap++) ref_q[tap] <= ref_q[tap-1];
+      if (TailTaps > 0) begin
+        ref_q[HeadTaps]  <= sat_width(ref_q[HeadTaps-1] >>> TailShift, TailRegW);
+        boundary_guard_q <= ref_q[HeadTaps-1];
+      end
+      end_guard_q <= ref_q[NumTaps-1];
+    end else if (shift_now) begin
+      ref_q[NumTaps-1] <= pending_restore_q ? end_guard_q : 0;
+      for (int tap = 0; tap < NumTaps - 1; tap++) ref_q[tap] <= ref_q[tap+1];
+      // The last head tap takes the boundary guard only while the first tail
+      // tap still holds the value that the forward shift derived from it
+      if (TailTaps > 0) begin
+        if (pending_restore_q && ref_q[HeadTaps] == boundary_converted) begin
+          ref_q[HeadTaps-1] <= boundary_guard_q;
+        end else begin
+          ref_q[HeadTaps-1] <= ref_q[HeadTaps] <<< TailShift;
+        end
+      end
+      end_guard_q <= ref_q[0];
+    end else begin
+      for (int tap = 0; tap < NumTaps; tap++) begin
+        if (tap_hit[tap]) ref_q[tap] <= tap_wdata[tap];
+      end
+    end
+  end
 
   // Tap registers and lane products
   longint full_reg [NumLanes] [SlotsPerSym];
@@ -97,35 +198,18 @@ module lor_canc_chk
       if (Tap < NumTaps) begin : gen_tap_chk
         localparam int unsigned RegW = (Tap < HeadTaps) ? HeadRegW : TailRegW;
         logic [RegW-1:0] coef;
-        logic hit;
 
         assign coef = gen_lane[lane].u_lane.gen_tap[s].gen_present.coef_q;
-        assign full_reg[lane][s] = longint'($signed(coef));
-        assign hit = lms_wen_i[LmsLane] && (tb_i.slot == SlotW'(s)) &&
+        assign full_reg[lane][s] = ref_q[Tap];
+        assign tap_hit[Tap] = lms_wen_i[LmsLane] && (tb_i.slot == SlotW'(s)) &&
             (tb_i.phase == PhaseW'((lane + 1) % SymsPerRound));
+        assign tap_wdata[Tap] = wrap_signed(longint'(lms_coef_i[LmsLane]), RegW);
 
-        // Coefficients change only through the update port. The previous
-        // cycle is held in explicit registers because Verilator 5.052
-        // misfires on |=> with $past inside generate loops.
-        logic hit_q;
-        logic [RegW-1:0] wdata_q;
-        logic [RegW-1:0] coef_prev_q;
-
-        always_ff @(posedge clk_i) begin
-          hit_q <= hit;
-          wdata_q <= lms_coef_i[LmsLane][RegW-1:0];
-          coef_prev_q <= coef;
-        end
-
-        a_coef_write :
-        assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
-            age >= 3'd1 && hit_q |-> coef == wdata_q)
-        else $error("%m: register %0h after an update port write of %0h", coef, wdata_q);
-
-        a_coef_hold :
-        assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
-            age >= 3'd1 && !hit_q |-> coef == coef_prev_q)
-        else $error("%m: changed without an update port write");
+        a_coef :
+        assert property (@(posedge clk_i) disable iff (in_reset) longint'($signed(
+            coef
+        )) == ref_q[Tap])
+        else $error("%m: register %0d, reference %0d", $signed(coef), ref_q[Tap]);
       end else begin : gen_no_tap
         assign full_reg[lane][s] = 0;
       end
@@ -165,8 +249,7 @@ module lor_canc_chk
     )) + longint'(gen_lane[lane].prod_low);
 
     a_lane_rows :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
-        age >= 3'd1 |-> row_value == prod_q)
+    assert property (@(posedge clk_i) disable iff (in_reset) age >= 3'd1 |-> row_value == prod_q)
     else $error("%m: product rows %0d, exact %0d", row_value, prod_q);
   end
 
@@ -213,7 +296,7 @@ module lor_canc_chk
   end
 
   a_slot_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q) slot_exact >= smin(
+  assert property (@(posedge clk_i) disable iff (in_reset) slot_exact >= smin(
       SlotSumW
   ) && slot_exact <= smax(
       SlotSumW
@@ -221,22 +304,22 @@ module lor_canc_chk
   else $error("%m: slot sum %0d outside %0d bits", slot_exact, SlotSumW);
 
   a_tree_mid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+  assert property (@(posedge clk_i) disable iff (in_reset)
       age >= 3'd2 |-> mid_value == slot_delay_q[2])
   else $error("%m: tree middle stage %0d, exact %0d", mid_value, slot_delay_q[2]);
 
   a_tree_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+  assert property (@(posedge clk_i) disable iff (in_reset)
       age >= 3'd3 |-> last_value == slot_delay_q[3])
   else $error("%m: tree last stage %0d, exact %0d", last_value, slot_delay_q[3]);
 
   a_tree_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+  assert property (@(posedge clk_i) disable iff (in_reset)
       age >= 3'd4 |-> cpa_value == slot_delay_q[4])
   else $error("%m: slot sum %0d, exact %0d", cpa_value, slot_delay_q[4]);
 
   a_acc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
+  assert property (@(posedge clk_i) disable iff (in_reset)
       age == 3'd7 |-> acc_value == window_delay_q[5])
   else $error("%m: accumulator %0d, exact %0d", acc_value, window_delay_q[5]);
 
@@ -253,7 +336,7 @@ module lor_canc_chk
   end
 
   a_estimate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q) longint'($signed(
+  assert property (@(posedge clk_i) disable iff (in_reset) longint'($signed(
       est_s4_o
   )) == sat_est(
       window_q[LatEst] <<< OutShift
@@ -282,8 +365,7 @@ module lor_canc_chk
     end
 
     a_read :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !seen_reset_q)
-        lms_coef_o[lms_lane] == expected)
+    assert property (@(posedge clk_i) disable iff (in_reset) lms_coef_o[lms_lane] == expected)
     else $error("%m: read port mismatch");
   end
 

@@ -10,6 +10,8 @@ from canc_model import COEF_W, EST_W, GUARD, PHASES, SLOTS, TX_W, Canceller, to_
 NUM_PAIRS = 4
 # The estimate of window n is held in window n + 4
 EST_DELAY = 4
+# Windows from the realignment to its shift window S
+SHIFT_DELAY = 4
 
 
 def pack(words, width):
@@ -40,12 +42,14 @@ class CancBench:
             self.port_write = dut.lms_ec_coef_i
             self.port_wen = dut.lms_ec_wen_i
             self.port_line = dut.afe_ec_txline_s0_i
+            self.port_realign = dut.ted_ec_realign_i
         else:
             self.port_est = dut.nx_rxf_est_s4_o
             self.port_read = dut.nx_lms_coef_o
             self.port_write = dut.lms_nx_coef_i
             self.port_wen = dut.lms_nx_wen_i
             self.port_line = dut.afe_nx_txline_s0_i
+            self.port_realign = dut.ted_nx_realign_i
         self.line_depth = len(self.port_line) // (NUM_PAIRS * TX_W)
         # The regressor age moves with the FFE main tap, so only the full
         # line is longer than 224 ages
@@ -73,6 +77,9 @@ class CancBench:
         self.cycle_count = 0
         self.est_seen = []
         self.checked = 0
+        # Realignment held in window C, shifting at the end of window C + 3
+        self.realign = None
+        self.shift_windows = []
 
     # Time base of the current cycle
     @property
@@ -104,10 +111,24 @@ class CancBench:
         self.port_line.value = 0
         self.port_write.value = 0
         self.port_wen.value = 0
+        self.port_realign.value = 0
         await Timer(3, unit="ns")
         self.dut.rst_ni.value = 1
         await Timer(1, unit="ns")
         Clock(self.dut.clk_i, 2, unit="ns").start(start_high=False)
+
+    def announce(self, forward, restore):
+        """Hold a realignment in the next window that starts; returns that window C."""
+        assert self.realign is None, "a realignment is already pending"
+        window = self.window if self.slot == 0 else self.window + 1
+        self.realign = (window, forward, restore)
+        self.shift_windows.append(window + SHIFT_DELAY - 1)
+        return window
+
+    def write_blocked(self, window=None):
+        """Windows S - 1 and S carry no write-back."""
+        window = self.window if window is None else window
+        return any(window in (last, last + 1) for last in self.shift_windows)
 
     def drive_line(self):
         words = []
@@ -136,6 +157,11 @@ class CancBench:
             data[canc * self.lms_lanes + lane] = word
         self.port_wen.value = pack(wen, 1)
         self.port_write.value = pack(data, COEF_W)
+        realign = 0
+        if self.realign is not None and self.realign[0] == window:
+            realign = 4 | (self.realign[1] << 1) | self.realign[2]
+        self.port_realign.value = realign
+        assert not (writes and self.write_blocked(window)), "stimulus writes next to a shift"
         await ReadOnly()
 
         # Estimates of window n - 4
@@ -166,6 +192,10 @@ class CancBench:
             model.partial.pop(window - EST_DELAY - 2, None)
         for (canc, lane), word in writes.items():
             self.models[canc].write(lane, phase, slot, word)
+        if self.realign is not None and window == self.realign[0] + SHIFT_DELAY - 1 and slot == 2:
+            for model in self.models:
+                model.shift(self.realign[1], self.realign[2])
+            self.realign = None
         self.cycle_count += 1
         return shown
 

@@ -36,6 +36,11 @@ class Canceller:
         self.lanes = (taps + SLOTS - 1) // SLOTS
         self.regs = [0] * taps
         self.partial = {}
+        self.end_guard = 0
+        self.boundary_guard = 0
+        # Backward restores that took the boundary guard and that did not
+        self.guard_taken = 0
+        self.guard_refused = 0
 
     def reg_w(self, tap):
         return (self.head_w if tap < self.head_taps else self.tail_w) + GUARD
@@ -74,6 +79,42 @@ class Canceller:
         if tap is not None:
             self.regs[tap] = to_signed(word, self.reg_w(tap))
         return tap
+
+    def shift(self, forward, restore):
+        """Realignment move of every register by one tap, at a window edge.
+
+        Forward, tap j takes tap j - 1, the first tail tap takes the last head
+        tap scaled down to tail LSBs, and the old last head tap becomes the
+        boundary guard. Backward, the last head tap takes the boundary guard
+        when the move restores and the first tail tap still equals the guard
+        scaled down, and the first tail tap scaled up otherwise. The register
+        that leaves becomes the end guard, and the emptied end takes the end
+        guard when the move restores and 0 otherwise.
+        """
+        old = list(self.regs)
+        head = self.head_taps
+        fill = self.end_guard if restore else 0
+        if forward:
+            new = [fill] + old[:-1]
+            if head < self.taps:
+                new[head] = self.head_to_tail(old[head - 1])
+                self.boundary_guard = old[head - 1]
+            self.end_guard = old[-1]
+        else:
+            new = old[1:] + [fill]
+            if head < self.taps:
+                new[head - 1] = old[head] << self.tail_shift
+                if restore:
+                    if old[head] == self.head_to_tail(self.boundary_guard):
+                        new[head - 1] = self.boundary_guard
+                        self.guard_taken += 1
+                    else:
+                        self.guard_refused += 1
+            self.end_guard = old[0]
+        self.regs = new
+
+    def head_to_tail(self, value):
+        return sat(value >> self.tail_shift, self.reg_w(self.head_taps))
 
     def exact(self, window):
         return self.partial.get(window, 0)

@@ -3,6 +3,7 @@
 import cocotb
 
 import canc_scenarios
+import shift_scenarios
 
 
 @cocotb.test()
@@ -21,3 +22,15 @@ async def saturation(dut):
 async def visibility(dut):
     """Tap-by-tap writes: read in window T, written back in T + 1, used from T + 2."""
     await canc_scenarios.visibility(dut, "ec")
+
+
+@cocotb.test()
+async def shift_rules(dut):
+    """Forward and backward moves, exact restores, double moves, the end guard and the boundary."""
+    await shift_scenarios.shift_rules(dut, "ec")
+
+
+@cocotb.test()
+async def shift_stream(dut):
+    """Random words and updates with realignments every few windows."""
+    await shift_scenarios.shift_stream(dut, "ec")

@@ -12,7 +12,8 @@ UNIT_ENV = {"PYTHONPATH": str(lorsim.DV / "unit" / "ec") + ":" + str(lorsim.DV)}
 
 def run_unit(unit, size, test_module):
     defines = {"LOR_REDUCED": 1} if size == "reduced" else {}
-    sources = SOURCES + [RTL / f"{unit}.sv", RTL / "chk" / "lor_canc_chk.sv",
+    sources = SOURCES + [RTL / f"{unit}.sv", RTL / "chk" / "lor_chk_reset_seen.sv",
+                         RTL / "chk" / "lor_canc_chk.sv",
                          RTL / "chk" / "lor_canc_bind.sv"]
     # Only the canceller checker is compiled, because the shared checker list
     # also binds into units that this bench does not build.
