@@ -197,7 +197,7 @@ module lor_csr
       RegGroupFfe: return 32'h0300_0C09;
       RegGroupDfe: return 32'h0300_0100;
       RegLoopStart: return 32'h0003_0303;
-      RegLoopGain: return 32'h0801_060A;
+      RegLoopGain: return 32'h0C03_060A;
       RegGainInit: return 32'd128;
       RegAgc: return 32'h0100_0200;
       RegImpulse: return 32'h0000_0010;
@@ -205,7 +205,7 @@ module lor_csr
       RegPairMap: return 32'h0000_00E4;
       RegTedCtrl: return 32'h0002_4008;
       RegTedAcquire: return 32'h0000_1000;
-      RegTedHold: return 32'h2000_000C;
+      RegTedHold: return 32'h2000_000F;
       default: return '0;
     endcase
   endfunction

@@ -72,7 +72,7 @@
 #define LOR_GROUP_FFE_RESET           0x03000C09u
 #define LOR_GROUP_DFE_RESET           0x03000100u
 #define LOR_LOOP_START_RESET          0x00030303u
-#define LOR_LOOP_GAIN_RESET           0x0801060Au
+#define LOR_LOOP_GAIN_RESET           0x0C03060Au
 #define LOR_GAIN_INIT_RESET           128u
 #define LOR_AGC_RESET                 0x01000200u
 #define LOR_IMPULSE_RESET             0x00000010u
@@ -95,7 +95,7 @@
 #define LOR_ALARM_THRESH_RESET        0x00000000u
 #define LOR_DIAG_CTRL_RESET           0x00000000u
 #define LOR_RESTARTS_RESET            0x00000000u
-#define LOR_TED_HOLD_RESET            0x2000000Cu
+#define LOR_TED_HOLD_RESET            0x2000000Fu
 #define LOR_SNR_RESET                 0x0000FFFFu
 #define LOR_DIAG_TAP_RESET            0x00000000u
 #define LOR_DIAG_AMPLITUDE_RESET      0x00000000u

@@ -25,7 +25,7 @@ RW_REGS = {
     0x003C: (0x8F1F_1F1F, 0x0300_0C09),       # GROUP_FFE
     0x0040: (0x8F1F_1F1F, 0x0300_0100),       # GROUP_DFE
     0x0044: (0x000F_0F0F, 0x0003_0303),       # LOOP_START
-    0x0048: (0x1F1F_1F1F, 0x0801_060A),       # LOOP_GAIN
+    0x0048: (0x1F1F_1F1F, 0x0C03_060A),       # LOOP_GAIN
     0x004C: (0x0000_FFFF, 128),               # GAIN_INIT
     0x0050: (0x07FF_07FF, 0x0100_0200),       # AGC
     0x0054: (0x3FFF_00FF, 0x0000_0010),       # IMPULSE
@@ -34,7 +34,7 @@ RW_REGS = {
     0x0064: (0x0000_0FFF, 0x0000_00E4),       # PAIR_MAP
     0x00C0: (0x0007_FFFF, 0x0002_4008),       # TED_CTRL
     0x00C4: (0x0000_FFFF, 0x1000),            # TED_ACQUIRE
-    0x00EC: (0xFFFF_001F, 0x2000_000C),       # TED_HOLD
+    0x00EC: (0xFFFF_001F, 0x2000_000F),       # TED_HOLD
     0x00C8: (0xFFFF_FFFF, 0),                 # MSE_THRESH_ECHO
     0x00CC: (0xFFFF_FFFF, 0),                 # MSE_THRESH_FFE
     0x00D0: (0xFFFF_FFFF, 0),                 # MSE_THRESH_NEXT
