@@ -277,7 +277,7 @@ its value while ``PSEL`` is low.
    * - 0x0048
      - LOOP_GAIN
      - RW
-     - 0x0801060A
+     - 0x0C03060A
      - [4:0] GAIN_SHIFT, [12:8] BLW_SHIFT, [20:16] TED_KP, [28:24] TED_KI
    * - 0x004C
      - GAIN_INIT
@@ -337,7 +337,7 @@ its value while ``PSEL`` is low.
    * - 0x00C0
      - TED_CTRL
      - RW
-     - 0x0002_4003
+     - 0x0002_4008
      - [7:0] TARGET, [15:8] SLEW (windows per code step in the master role),
        [18:16] DEADBAND (codes)
    * - 0x00C4
@@ -392,6 +392,13 @@ its value while ``PSEL`` is low.
      - RO
      - 0
      - [15:0] start-up restarts, [31:16] retrains, both saturating
+   * - 0x00EC
+     - TED_HOLD
+     - RW
+     - 0x2000_000F
+     - [4:0] LEVEL (the timing loop waits until the reference pair's MSE is
+       under 2^LEVEL, 0 never waits), [31:16] STEP (windows without progress
+       before a half-symbol phase step, 0 never steps)
    * - 0x00F0 + 4p
      - SNR_p
      - RO
@@ -504,7 +511,7 @@ has no byte lanes, so a window write must have every ``PSTRB`` bit set.
    * - DFE of logical lane ``i``
      - 0xA100 + 0x80 i + 4 (k - 1)
      - ``k`` from 1 to 24
-     - 20
+     - 22
 
 The NEXT canceller numbering is the one of the specification's Cancellers
 section. The DFE block is addressed by logical lane, so it follows
@@ -513,7 +520,8 @@ first DFE tap of logical lane 1 is at 0xA180.
 
 ``lor_csr`` passes a window access to ``lor_lms`` from its first access
 cycle and holds ``PREADY`` low until ``lor_lms`` answers. The access phase of
-a read lasts at most 17 cycles and that of a write at most 18. The
+a read lasts at most 17 cycles and that of a write at most 18, or 30 when
+a write in the master role waits a round next to a realignment. The
 specification's Coefficient window section derives these bounds and says
 which value a read returns and where a write lands. Plain registers keep zero
 wait states. An access completes with ``PSLVERR`` and without effect, and a

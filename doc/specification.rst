@@ -141,8 +141,8 @@ Numeric formats
      - 14
      - 1 FFE input LSB, 1/8 ADC LSB at unity gain (one soft unit)
    * - DFE coefficient, register
-     - 12 + 8 guard
-     - stated LSB = 1 soft unit
+     - 14 + 8 guard
+     - stated LSB = 1/4 soft unit
    * - Error ``e``
      - 14
      - 1 soft unit
@@ -235,8 +235,9 @@ Residual mode:
   ``z = s``, decision 0, ``e = s``, ``v = 0``, ``x = 0``, soft output ``s``.
 
 Training mode (PAM-2 with the DFE):
-  ``P = sum_{k=1}^{24} b_k a(n - k)`` with stated taps ``b_k`` and past
-  decisions ``a = +1`` or ``-1``. ``z = s - P`` (17 bits). ``a(n) = +1`` when
+  ``P = sum_{k=1}^{24} b_k a(n - k)`` with stated taps ``b_k`` (quarter soft
+  units) and past decisions ``a = +1`` or ``-1``, exact in 19 bits.
+  ``z = s - rnd(P, 2)`` (17 bits). ``a(n) = +1`` when
   ``z >= 0``, else ``-1``. ``e = sat(z - 512 a(n), 14)``, ``v = 512 a(n)``,
   ``x = v``, decision ``8 a(n)`` in level units, soft output ``sat(z, 14)``.
 
@@ -248,7 +249,9 @@ Data mode (PAM-16 modulo slicer, DFE feedback off):
   decision ``d / 64`` in level units, soft output ``sr``.
 
   The channel-input symbol is rebuilt from the frozen taps:
-  ``x(n) = sat(v(n) - rnd(sum_{k=1}^{24} b_k x(n - k), 9), 14)``. The history
+  ``x(n) = sat(v(n) - rnd(sum_{k=1}^{24} b_k x(n - k), 11), 14)``, with the
+  sum exact in 32 bits. The partner's precoder uses the exported taps in the
+  same form. The history
   of ``x`` is the history of ``v`` before the switch. Decision history ``a``
   stops changing in data mode.
 
@@ -261,6 +264,11 @@ has not been reached yet still switches at it.
 
 Level units are the PAM-16 levels ``-15 .. 15`` (odd), so one level unit is 64
 soft units. PAM-2 training uses +8 and -8.
+
+The DFE taps carry two fraction bits because they also go to the partner's
+precoder. With taps in whole soft units each of the 24 taps settles up to one
+unit off, which on a 1 m cable cost the bit-exact model about 8 dB of data-mode
+slicer SNR against the double-precision model.
 
 Qualify
 ~~~~~~~
@@ -313,11 +321,13 @@ shifts and ``c`` the full register:
      - ``c - rnd(e xf, mu) - L(c)``
    * - DFE tap ``k`` of pair ``p``
      - ``a_p(T - 9 - k)``
-     - ``c + rnd(e a, mu) - L(c)``
+     - ``c + rnd(4 e a, mu) - L(c)``
 
 ``L(c) = tz(c, lambda)`` when ``lambda > 0`` and 0 when ``lambda = 0``. The
 result is saturated to the register width (stated width plus 8). The echo head
-and tail are separate groups with their own ``mu`` and ``lambda``.
+and tail are separate groups with their own ``mu`` and ``lambda``. The DFE
+regressor enters as ``4 a``, so an update moves a tap by
+``e a 2^-(8 + mu)`` soft units before rounding.
 
 The DFE regressor is entry ``k`` of the decision history as the slicer holds
 it for index ``T - 9``. That equals ``a_p(T - 9 - k)`` while every index in
@@ -574,17 +584,61 @@ where the precursor is ``TARGET / 2048`` of the cursor in either mode. The
 value fits 24 bits and is sign-extended. A later phase raises the precursor
 and lowers ``ted``.
 The loop runs while enabled (the sequencer state has reached
-``LOOP_START.TED``) and ``Q_r[T]`` is set:
+``LOOP_START.TED``), released (below) and ``Q_r[T]`` is set:
 
-* ``I[T+1] = sat(I[T] + (ted >> KI), 32)``
-* ``phi[T+1] = (phi[T] + (ted >> KP) + (I[T] >> 8)) mod 2^28``
+* ``I[T+1] = sat(I[T] + rs(ted, KI), 32)``
+* ``phi[T+1] = (phi[T] + rs(ted, KP) + rs(I[T], 8)) mod 2^28``
 
-with floor shifts. The phase code held in window ``T`` is bits 23 to 14 of
-``phi[T]``, and bits 27 to 24 count whole symbols. In the restart window of a
+The shifts round half away from zero, because a floor takes half an LSB
+from ``I`` in every window. The integrator then balances only where the mean
+of ``ted`` is ``2^(KI - 1)``, which at ``KI = 12`` and ``TARGET = 8`` asks for
+a first precursor of -8/2048 of the cursor. No phase gives that, so the loop
+would walk early for good.
+
+The phase code held in window ``T`` is bits 23 to 14 of ``phi[T]``, and bits
+27 to 24 count whole symbols. In the restart window of a
 start-up restart (see Sequencer) the loop does not run, and ``I`` and ``phi``
-are 0 from the next window on. In the slave role the code
-wraps freely and the AFE builds the PHY clock from it. The master-role slew
-limit, deadband and realignment are specified in :ref:`master-role`.
+are 0 from the next window on. In the slave role the code wraps freely and
+the AFE builds the PHY clock from it. The master-role slew limit, deadband and
+realignment are specified in :ref:`master-role`.
+
+Hold
+~~~~
+
+The detector is only meaningful once the reference pair's training decisions
+are right and its FFE is close to converged. Before that its mean is biased
+(on the 100 m channel by tens of soft units), the integrator runs away and the
+phase slides through whole symbols, so the loop starts held. With
+``L = TED_HOLD.LEVEL`` and ``r`` the ``CTRL.REF_PAIR`` held in window ``T``,
+the release bit is
+
+``rel[T+1] = rel[T] or (enabled[T] and MSE_r[T] < 2^L)``
+
+where ``enabled`` is the state condition above and ``MSE_r`` the MSE status
+held in window ``T``. The loop runs in window ``T`` only when ``L`` is 0 or
+``rel[T]`` is set. Once released it stays released, through data mode and a
+retrain, until the next start-up restart.
+
+A reference pair whose phase puts a large part of the cursor into the pinned
+precursor cannot train at all (on a short cable a phase 0.3 UI past the peak
+leaves half the cursor there, and on the 100 m channel a phase 0.7 UI before
+the peak puts a first postcursor larger than the cursor ahead of it). Its MSE
+then stays near the far-end level, so while held we move the phase by half a
+symbol every ``TED_HOLD.STEP`` windows spent above twice the release level. A
+16-bit counter ``h`` does this. In every window ``T`` that is enabled and held
+(``L`` nonzero and ``rel[T]`` clear):
+
+* if ``MSE_r[T] < 2^(L + 1)``, ``h[T+1] = 0``,
+* else if ``STEP != 0`` and ``h[T] + 1 >= STEP``,
+  ``phi[T+1] = (phi[T] + 2^23) mod 2^28`` and ``h[T+1] = 0``,
+* else ``h[T+1] = min(h[T] + 1, 65535)``.
+
+``h`` keeps its value in every other window. ``rel`` and ``h`` are 0 after
+reset and from the window after a restart window on.
+A pair that trains slowly at a usable phase falls below ``2^(L + 1)`` (3 dB
+above the release level) within a few thousand windows and is never
+stepped, while a pair that cannot train stays near 49 dB at 1 m and 51 dB at
+100 m (channel seed 1, register reset values).
 
 Front-end loops
 ---------------
@@ -969,10 +1023,12 @@ in which the loop is enabled (the state has reached ``LOOP_START.TED``):
   hold counter with 18. The hold counter counts down by one in every enabled
   window;
 * no crossing is taken while the state is export, in the first 64 windows of
-  the data state (windows ``T_a + 1`` to ``T_a + 64``), while a cable
-  diagnostics search is busy, or while the ``FREEZE`` bit of
-  ``GROUP_EC_HEAD``, ``GROUP_EC_TAIL`` or ``GROUP_NEXT`` is set. The follower
-  then waits at the boundary code and the other steps go on.
+  the data state (windows ``T_a + 1`` to ``T_a + 64``, counted from the
+  announcement whatever the state in them), while a cable diagnostics search
+  is busy (``STATUS.DIAG_BUSY`` held in window ``T``), or while the
+  ``FREEZE`` bit of ``GROUP_EC_HEAD``, ``GROUP_EC_TAIL`` or ``GROUP_NEXT``
+  is set. The follower then waits at the boundary code and the other steps
+  go on.
 
 The slew timer counts enabled windows only, so ``T - T_step`` leaves out the
 windows in which the loop was disabled. It saturates at 255. The step of
@@ -1000,8 +1056,12 @@ enough for a crossing. With ``phi'`` and ``I'`` the values that the Timing
 loop equations give for window ``T + 1`` and ``d' = (phi'[27:14] - o[T]) mod
 2^14`` read as a signed number, ``phi[T+1]`` is ``((o[T] + D) mod 2^14) <<
 14`` when ``d' > D``, ``((o[T] - D) mod 2^14) << 14`` when ``d' < -D`` and
-``phi'`` otherwise. In a window that clamps, ``I`` keeps its value, so the
-integrator cannot wind up while the follower catches up.
+``phi'`` otherwise. The clamp acts only in the windows in which the loop
+runs, and ``phi`` holds in every other window as usual. In a window that
+clamps, ``I`` keeps its value, so the integrator cannot wind up while the
+follower catches up. A half-symbol step of the Hold subsection is not
+clamped, since the loop does not run then, and the follower walks to it one
+code per window and may cross on the way.
 
 Acquisition
 ~~~~~~~~~~~
@@ -1062,7 +1122,8 @@ the same slot of the next round, so it still owns a write-back (see
 :ref:`coef-window`). Reads are served as usual. No update port of a
 canceller therefore carries a write in window ``S - 1`` or ``S``. The MSE
 average and the impulse counters skip the errors held in the windows in which
-the realignment holds ``Q`` low, since those errors are not the channel's.
+the realignment holds ``Q`` low, since those errors are not the channel's. An
+impulse in such a window is not counted and raises no IMPULSE interrupt.
 
 Far-end path
 ~~~~~~~~~~~~
@@ -1116,25 +1177,36 @@ then has 45 ages. The reduced build is selected with ``+define+LOR_REDUCED``.
 Start-up budget on the 100 m channel
 ------------------------------------
 
+The sequencer leaves idle in window 1, and with the MSE thresholds at their
+reset value of 0 every phase runs for its full duration. The budget below uses
+the register reset values.
+
 .. list-table::
    :header-rows: 1
 
    * - Phase
-     - Windows (reset value)
+     - Windows
    * - AGC
      - 8,192
    * - Echo
-     - 120,000
+     - 60,000
    * - FFE and timing
-     - 80,000
+     - 100,000
    * - NEXT
      - 60,000
    * - DFE
-     - 60,000
-   * - Export until data
-     - 64 after the PCS announcement
+     - 100,000
+   * - Export
+     - until the PCS announces data (2 windows in the closed-loop model)
    * - Total
-     - 328,256, against the limit of 400,000 symbols
+     - 328,192 after idle, data from window 328,195 in the closed-loop
+       model, against the limit of 400,000 symbols
+
+The timing hold and its half-symbol steps do not lengthen the start-up,
+because the phases run on their timers. They take training time from the FFE
+phase instead. On the 100 m channel of seed 1 the reference pair is released
+about 6,000 windows into the FFE phase without a step, and the loop has
+reached its crossing about 20,000 windows later.
 
 Link budget
 -----------
@@ -1167,21 +1239,24 @@ symbol alignments.
      - Bound, half-symbol skew
      - Needed
    * - 1 m
-     - 53.3 dB
-     - 47.3 dB
+     - 47.5 dB
+     - 47.5 dB
      - 31.1 dB
    * - 30 m
-     - 44.8 dB
-     - 46.0 dB
+     - 43.5 dB
+     - 43.5 dB
      - 31.1 dB
    * - 100 m
-     - 35.6 dB
-     - 35.5 dB
+     - 33.5 dB
+     - 34.9 dB
      - 31.1 dB
 
-The reference pair sets every row except the 30 m spread and 1 m skew rows,
-where a pair sampled a fraction of a symbol away from it is the worst. One
-sampling phase for all four pairs therefore meets the need at every length,
-provided each pair locks to its better symbol. On the symbol with the largest
-sample it does not always: two pairs of the 30 m channel of seed 3 then reach
-only 24 dB.
+The reference pair sets every row except the 100 m spread row, where pair 2
+of seed 3 is the worst. A ``TARGET`` of 8 places the phase where the first
+precursor rises about twice as fast as at 3, which costs 8 dB at 1 m, 3 dB at
+30 m and 0.6 dB at 100 m against the best phase of the reference pair, but
+keeps the loop from following the small residual precursor of an FFE that is
+still converging. One sampling phase for all four pairs therefore meets the
+need at every length, provided each pair locks to its better symbol. On the
+symbol with the largest sample it does not always: two pairs of the 30 m
+channel of seed 3 then reach only 24 dB.

@@ -20,15 +20,20 @@ def main():
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--data-windows", type=int, default=12_000)
     parser.add_argument("--every", type=int, default=20_000, help="windows between phase lines")
+    parser.add_argument("--trace", type=int, default=0,
+                        help="also print phase, loop frequency and error per pair every N windows")
+    parser.add_argument("--half-skew", action="store_true",
+                        help="other pairs half a symbol behind pair 0, no spread")
     args = parser.parse_args()
 
     cfg = loop.make_config(loop.parse_writes(args.writes))
     model = loop.make_model(args.model, cfg)
-    channel = loop.new_channel(args.length, args.seed)
+    channel = loop.new_channel(args.length, args.seed, half_skew=args.half_skew)
     ref = cfg.settings().ref_pair
 
     # Gain and taps of the reference pair as each state is entered
     entries = []
+    integrator = []
     step = model.step
 
     def recording_step(adc, tx, data_start=0):
@@ -43,6 +48,7 @@ def main():
             else:
                 gain, ffe, dfe = model.gain.copy(), model.ffe[ref].copy(), model.dfe[ref].copy()
             entries.append((state, gain, ffe, dfe))
+        integrator.append(model.integ)
         return out
 
     model.step = recording_step
@@ -63,6 +69,19 @@ def main():
     for T in range(0, link.windows, args.every):
         print(f"  window {T}: {offset[T]:+.3f}")
     print(f"  window {link.windows - 1}: {offset[-1]:+.3f}")
+    if args.trace:
+        # Unwrapped phase, so a slip through whole symbols shows
+        unwrapped = position - words - peak
+        print("window, state, phase from the peak (UI, unwrapped), loop frequency (ppm), "
+              "error per pair (dB)")
+        for T in range(0, link.windows - args.trace, args.trace):
+            state = max((s for s, first in link.entered.items() if first <= T),
+                        key=lambda s: link.entered[s])
+            error = link.error[:, T:T + args.trace]
+            level = 10 * np.log10(np.mean(error ** 2, axis=1) + 1e-12)
+            ppm = integrator[T] / 2.0 ** 32 * 1e6
+            print(f"  {T:7d} {loop.STATE_NAMES[state]:>15} {unwrapped[T]:+9.3f} {ppm:+9.2f} "
+                  + " ".join(f"{value:6.1f}" for value in level))
     for state, gain, ffe, dfe in entries:
         print(f"  {loop.STATE_NAMES[state]:>15}: gain " + " ".join(f"{g:.3f}" for g in gain)
               + ", FFE taps 2..5 " + " ".join(f"{f:+.3f}" for f in ffe[2:6])
@@ -73,6 +92,8 @@ def main():
     rates, offsets = loop.symbol_errors(link, channel, SCORED)
     print("data-mode symbol error rate " + " ".join(f"{rate:.4f}" for rate in rates)
           + f" (symbol offsets {offsets})")
+    first = loop.slicer_snr(link, 64, SCORED)
+    print(f"slicer SNR over the first {SCORED:,} data indices " + " ".join(f"{v:.1f}" for v in first))
     data = [level for state, level in loop.phase_mse(link) if state == loop.DATA]
     if data:
         snr = 10 * np.log10(loop.PAM16_POWER) - data[0]

@@ -8,9 +8,9 @@ import closedloop as loop
 WRITES = (
     (loop.regs.DURATION_AGC, 2_048),
     (loop.regs.DURATION_ECHO, 20_000),
-    (loop.regs.DURATION_FFE, 20_000),
-    (loop.regs.DURATION_NEXT, 10_000),
-    (loop.regs.DURATION_DFE, 20_000),
+    (loop.regs.DURATION_FFE, 30_000),
+    (loop.regs.DURATION_NEXT, 15_000),
+    (loop.regs.DURATION_DFE, 30_000),
 )
 DATA_WINDOWS = 4_400
 SCORED = 4_000

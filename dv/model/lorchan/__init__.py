@@ -7,7 +7,8 @@ timing loops through the codes the design drives.
 
     from lorchan import Channel
     ch = Channel(length_m=100, seed=1, reduced=False, ppm=0.0, impulses=False,
-                 noise_db=-66.0, skew_percent=1.5, pair_delay=None, reflections=())
+                 noise_db=-66.0, skew_percent=1.5, pair_delay=None, reflections=(),
+                 master=False)
     tx = ch.our_tx(T, tx_mode)               # 4 transmit words for word T
     adc = ch.adc(T, pga_codes, phase_code)   # 4 ADC words for word T
     T_a = ch.partner.announce(taps, skew)    # plan the data switch
@@ -39,12 +40,26 @@ in dB relative to a launch amplitude of 1.0.
 Phase code
 ----------
 
-A larger phase code samples later, by 1/1024 UI per step. We model the slave
-role: the code moves the whole PHY clock, so echo and NEXT stay on the
-symbol grid and only the far-end sampling instant moves. The AFE unwraps the
-code by taking every step between consecutive words as the shorter way round,
-so a wrap is a seamless rotation. The partner runs ``ppm`` faster than our
-free-running clock.
+A larger phase code samples later, by 1/1024 UI per step. In the slave role
+(the default) the code moves the whole PHY clock, so echo and NEXT stay on
+the symbol grid and only the far-end sampling instant moves. The AFE unwraps
+the code by taking every step between consecutive words as the shorter way
+round, so a wrap is a seamless rotation. The partner runs ``ppm`` faster than
+our free-running clock.
+
+With ``master=True`` the partner is loop-timed to us (``ppm`` must be 0) and
+word ``n`` is sampled ``code / 1024`` UI after its own strobe on our transmit
+grid. The code is not unwrapped, so a wrap from 1023 to 0 samples two words
+at nearly the same instant and a wrap from 0 to 1023 skips one partner
+symbol. Echo and NEXT are sampled at the same instant, from tables built per
+code, so a code step moves them too and tap 0 (our current word) is no longer
+zero once the instant passes the AFE latency. ``adc(T)`` then needs our
+transmit word ``T`` drawn first.
+
+``ch.far_step(word, fraction)`` makes the partner's symbols arrive
+``fraction`` UI later (earlier when negative) from ADC word ``word`` on, as
+after a jump of its transmit phase, in either role. A test uses it to drive
+the master-role loop across a symbol boundary.
 
 Plant
 -----
@@ -79,10 +94,11 @@ The partner sends silence until our transmitter leaves silence, then PAM-2
 training at +/-8 levels (+/-512 soft units), then Tomlinson-Harashima
 precoded PAM-16 with the taps given to ``announce``::
 
-    x(k) = mod2048(64 a(k) - rnd(sum_{j=1..24} b_j x(k-j), 9))
+    x(k) = mod2048(64 a(k) - rnd(sum_{j=1..24} b_j x(k-j), 11))
 
-with integer taps (``RefModel.export_dfe()``), or the same without rounding
-when the taps are floating point. The precoder history at the switch holds
+with integer taps (``RefModel.export_dfe()``, 14-bit taps in quarter soft
+units). Floating-point taps are in soft units, so their sum is divided by
+2^9 without rounding. The precoder history at the switch holds
 the training symbols. ``announce(taps, skew)`` picks the earliest window
 ``T_a`` for which the switch can still be honoured and returns it, and the
 PCS must pulse ``pcs_data_start_i`` so that it is sampled with word ``T_a``.

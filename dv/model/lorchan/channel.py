@@ -43,8 +43,12 @@ class Channel:
     """Four-pair cable, AFE and link partner, stepped one ADC word at a time."""
 
     def __init__(self, length_m=100, seed=1, reduced=False, ppm=0.0, impulses=False,
-                 noise_db=DEFAULT_NOISE_DB, skew_percent=1.5, pair_delay=None, reflections=()):
+                 noise_db=DEFAULT_NOISE_DB, skew_percent=1.5, pair_delay=None, reflections=(),
+                 master=False):
+        if master and ppm != 0.0:
+            raise ValueError("in the master role the partner is loop-timed, ppm must be 0")
         self.length_m = length_m
+        self.master = master
         self.seed = seed
         self.reduced = reduced
         self.ppm = ppm
@@ -78,6 +82,8 @@ class Channel:
 
         self._gain_codes = None
         self._gain = None
+        self._master_near = {}
+        self._far_steps = []
         self._pairs = np.arange(NUM_PAIRS)
         self._far_span = np.arange(plant_model.FAR_TAPS)
         self.partner = Partner(self, seed)
@@ -171,11 +177,31 @@ class Channel:
         return [int(word) for word in self.our_tx_block(T, 1, tx_mode)[:, 0]]
 
     # Far-end timing
+    def far_step(self, word, fraction):
+        """From ADC word `word` on the partner's symbols arrive `fraction` UI later
+        (earlier when negative), as after a jump of its transmit phase."""
+        if word < self.next_word:
+            raise ValueError(f"phase step at word {word} lies before word {self.next_word}")
+        self._far_steps.append((word, float(fraction)))
+
+    def _step_at(self, word):
+        words = np.asarray(word)
+        total = np.zeros(words.shape)
+        for first, fraction in self._far_steps:
+            total = total + np.where(words >= first, fraction, 0.0)
+        return total
+
     def _partner_position(self, word, theta, pair):
-        return (word + theta + self.start_phase) * self._rate - self.plant.far_delay[pair]
+        position = (word + theta + self.start_phase) * self._rate - self.plant.far_delay[pair]
+        if self._far_steps:
+            position = position - self._step_at(word)
+        return position
 
     def _partner_symbol(self, word, theta):
-        return int(np.floor((word + theta + self.start_phase) * self._rate))
+        position = (word + theta + self.start_phase) * self._rate
+        if self._far_steps:
+            position -= float(self._step_at(word))
+        return int(np.floor(position))
 
     def _far_rows(self, position, pair):
         whole = np.floor(position)
@@ -189,7 +215,7 @@ class Channel:
     def predicted_theta(self, word):
         """Phase extrapolated from the recent trend for a word not yet sampled."""
         last = self.next_word - 1
-        if last < 1:
+        if last < 1 or self.master:
             return self._last_theta
         span = min(last, 1024)
         slope = (self.theta[last] - self.theta[last - span]) / span
@@ -214,18 +240,35 @@ class Channel:
             out[pair] = np.einsum("wm,wm->w", symbols, rows)
         return out
 
-    def _near(self, start, count):
+    def _near(self, start, count, code=0):
         taps = self._near_reversed.shape[2]
         first = self._pad + start - taps + 1
         history = self._tx[:, first:self._pad + start + count]
         windows = np.lib.stride_tricks.sliding_window_view(history, taps, axis=1)
-        near = np.einsum("vak,awk->vw", self._near_reversed, windows, optimize=True)
+        reversed_near = self._master_table(code) if self.master else self._near_reversed
+        near = np.einsum("vak,awk->vw", reversed_near, windows, optimize=True)
         words = np.arange(start, start + count)
-        for first, stop, delta in self._drifts:
+        for first, stop, delta, change in self._drifts:
             ramp = np.clip((words - first) / (stop - first), 0.0, 1.0)
+            if self.master:
+                echo = np.einsum("pk,pwk->pw", reversed_near[self._pairs, self._pairs], windows)
+                near += ramp * change * echo
+                continue
             reversed_delta = delta.reshape(self._near_reversed.shape)
             near += ramp * np.einsum("vak,awk->vw", reversed_delta, windows, optimize=True)
         return near
+
+    # Master role: the near end is sampled at the phase code
+    def _master_table(self, code):
+        """Echo and NEXT at phase code `code`, [victim, aggressor, tap] with taps reversed."""
+        table = self._master_near.get(code)
+        if table is None:
+            if len(self._master_near) >= 64:
+                self._master_near.clear()
+            near = plant_model.near_at(self.plant, code / PHASE_STEPS)
+            table = near[:, :, ::-1].copy()
+            self._master_near[code] = table
+        return table
 
     # Low-power quiet
     def quiet(self, start, stop, echo_gain=1.0):
@@ -245,19 +288,34 @@ class Channel:
             delta = np.zeros_like(self.plant.near)
             for pair in range(NUM_PAIRS):
                 delta[pair, pair] = (echo_gain - 1.0) * self.plant.near[pair, pair]
-            self._drifts.append((start, stop, delta[:, :, ::-1].reshape(NUM_PAIRS, -1).copy()))
+            self._drifts.append((start, stop, delta[:, :, ::-1].reshape(NUM_PAIRS, -1).copy(),
+                                 echo_gain - 1.0))
         return spans
 
     def echo(self, word):
         """Echo response [pair, tap] that ADC word `word` sees, per unit of launch amplitude."""
+        if self.master:
+            code = int(round(self.theta[word] * PHASE_STEPS)) if word < self.next_word else self._last_code
+            table = self._master_table(code)[:, :, ::-1]
+            base = np.array([table[pair, pair] for pair in range(NUM_PAIRS)])
+            near = base.copy()
+            for first, stop, delta, change in self._drifts:
+                ramp = min(max((word - first) / (stop - first), 0.0), 1.0)
+                near += ramp * change * base
+            return near
         near = np.array([self.plant.near[pair, pair] for pair in range(NUM_PAIRS)])
-        for first, stop, delta in self._drifts:
+        for first, stop, delta, change in self._drifts:
             ramp = min(max((word - first) / (stop - first), 0.0), 1.0)
             reversed_delta = delta.reshape(self._near_reversed.shape)[:, :, ::-1]
             near += ramp * np.array([reversed_delta[pair, pair] for pair in range(NUM_PAIRS)])
         return near
 
     def _advance_phase(self, phase_code):
+        if self.master:
+            # The code is not unwrapped, it places each word against its own strobe
+            self._last_code = int(phase_code)
+            self._last_theta = int(phase_code) / PHASE_STEPS
+            return self._last_theta
         step = (int(phase_code) - self._last_code + PHASE_STEPS // 2) % PHASE_STEPS - PHASE_STEPS // 2
         self._last_code = int(phase_code)
         self._last_theta += step / PHASE_STEPS
@@ -267,8 +325,8 @@ class Channel:
         """Receive signal ahead of the PGA, in launch units, with fixed codes."""
         if start != self.next_word:
             raise ValueError(f"ADC words must be drawn in order, expected word {self.next_word}")
-        if start + count > self.tx_count + 1:
-            raise ValueError("our transmit words before this ADC word were never drawn")
+        if start + count > self.tx_count + (0 if self.master else 1):
+            raise ValueError("our transmit words up to this ADC word were never drawn")
         self._grow(start + count)
         theta = self._advance_phase(phase_code)
         self.theta[start:start + count] = theta
@@ -276,7 +334,7 @@ class Channel:
         for first in range(start, start + count, 8192):
             chunk = min(8192, start + count - first)
             words = np.arange(first, first + chunk)
-            part = self._near(first, chunk) / TX_FULL_SCALE
+            part = self._near(first, chunk, self._last_code) / TX_FULL_SCALE
             part += self._far(words, theta) / SOFT_FULL_SCALE
             signal[:, first - start:first - start + chunk] = part
         signal += self._noise(start, count)
@@ -293,8 +351,8 @@ class Channel:
         """The four ADC words of word T, given the codes the design held in window T - 4."""
         if T != self.next_word:
             raise ValueError(f"ADC words must be drawn in order, expected word {self.next_word}")
-        if T > self.tx_count:
-            raise ValueError("our transmit words before this ADC word were never drawn")
+        if T > self.tx_count or (self.master and T == self.tx_count):
+            raise ValueError("our transmit words up to this ADC word were never drawn")
         self._grow(T + 1)
         theta = self._advance_phase(phase_code)
         self.theta[T] = theta
@@ -302,13 +360,23 @@ class Channel:
         # Single-word copy of analog(), kept apart for speed
         taps = self._near_reversed.shape[2]
         history = self._tx[:, self._pad + T - taps + 1:self._pad + T + 1]
-        signal = self._near_flat @ history.ravel()
-        for first, stop, delta in self._drifts:
-            if T > first:
-                signal += min((T - first) / (stop - first), 1.0) * (delta @ history.ravel())
+        if self.master:
+            table = self._master_table(self._last_code)
+            signal = table.reshape(NUM_PAIRS, -1) @ history.ravel()
+            for first, stop, delta, change in self._drifts:
+                if T > first:
+                    echo = np.einsum("pk,pk->p", table[self._pairs, self._pairs], history)
+                    signal += min((T - first) / (stop - first), 1.0) * change * echo
+        else:
+            signal = self._near_flat @ history.ravel()
+            for first, stop, delta, change in self._drifts:
+                if T > first:
+                    signal += min((T - first) / (stop - first), 1.0) * (delta @ history.ravel())
         signal /= TX_FULL_SCALE
 
         position = (T + theta + self.start_phase) * self._rate - self.plant.far_delay
+        if self._far_steps:
+            position = position - self._step_at(T)
         whole = np.floor(position)
         scaled = (position - whole) * plant_model.FAR_PHASES
         row = np.minimum(scaled.astype(np.int64), plant_model.FAR_PHASES - 1)

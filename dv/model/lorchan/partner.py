@@ -7,7 +7,10 @@ DFE_TAPS = 24
 TRAIN_SOFT = 512
 LEVEL_SOFT = 64
 MODULUS = 2048
-REBUILD_SHIFT = 9
+# Exported taps are in quarter soft units, the double-precision ones in soft units
+DFE_FRACTION = 2
+REBUILD_SHIFT = 9 + DFE_FRACTION
+FLOAT_SHIFT = REBUILD_SHIFT - DFE_FRACTION
 
 # Receive path offsets that place the partner's first precoded symbol
 ANNOUNCE_LEAD = 32
@@ -18,14 +21,14 @@ BLOCK = 1 << 16
 
 
 def precode_fixed(level, history, taps):
-    """x = mod2048(64 a - rnd(sum b_k x(n-k), 9)) with integer taps."""
+    """x = mod2048(64 a - rnd(sum b_k x(n-k), 11)) with integer taps."""
     feedback = int(np.dot(taps, history))
     value = LEVEL_SOFT * level - ((feedback + (1 << (REBUILD_SHIFT - 1))) >> REBUILD_SHIFT)
     return ((value + MODULUS // 2) % MODULUS) - MODULUS // 2
 
 
 def precode_float(level, history, taps):
-    value = LEVEL_SOFT * level - float(np.dot(taps, history)) / (1 << REBUILD_SHIFT)
+    value = LEVEL_SOFT * level - float(np.dot(taps, history)) / (1 << FLOAT_SHIFT)
     return ((value + MODULUS / 2) % MODULUS) - MODULUS / 2
 
 

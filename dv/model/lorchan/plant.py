@@ -30,6 +30,7 @@ class Plant:
     next_loss_db: np.ndarray  # [victim, aggressor] at 100 MHz, 0 on the diagonal
     sample_offset: float      # our sampling instant after our transmit edge, symbols
     placed: np.ndarray        # [reflection, pair, tap], echo part of each placed reflection
+    near_fine: dict           # (victim, aggressor) -> fine-grid pulse behind near
 
 
 def _reflections(rng, metres):
@@ -115,6 +116,7 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
     next_loss = np.zeros((NUM_PAIRS, NUM_PAIRS))
     near = np.zeros((NUM_PAIRS, NUM_PAIRS, echo_taps))
     placed = np.zeros((len(reflections), NUM_PAIRS, echo_taps))
+    near_fine = {}
     for victim in range(NUM_PAIRS):
         echo = cable.pulse(freq, front * afe * _echo_transfer(freq, rng, pair_metres[victim]))
         near[victim, victim] = cable.sample(echo, sample_offset, echo_taps)
@@ -123,6 +125,8 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
             part = cable.pulse(freq, front * afe * _sum_of_paths(freq, [path]))
             placed[number, victim] = cable.sample(part, sample_offset, echo_taps)
             near[victim, victim] += placed[number, victim]
+            echo = echo + part
+        near_fine[victim, victim] = echo
         for aggressor in range(NUM_PAIRS):
             if aggressor == victim:
                 continue
@@ -130,6 +134,7 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
             coupling = _next_transfer(freq, rng, length_m, reduced, next_loss[victim, aggressor])
             crosstalk = cable.pulse(freq, front * afe * coupling)
             near[victim, aggressor, :next_taps] = cable.sample(crosstalk, sample_offset, next_taps)
+            near_fine[victim, aggressor] = crosstalk
 
     # The current word never carries its own transmit symbol
     near[:, :, 0] = 0.0
@@ -145,4 +150,21 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
 
     return Plant(near=near, far_table=far_table, far_delay=far_delay,
                  pair_metres=pair_metres, next_loss_db=next_loss,
-                 sample_offset=sample_offset, placed=placed)
+                 sample_offset=sample_offset, placed=placed, near_fine=near_fine)
+
+
+def near_at(plant, shift):
+    """Echo and NEXT [victim, aggressor, tap] sampled `shift` symbols after the
+    slave-role instants, tap 0 included.
+
+    The master role samples the near end at the partner's phase, so tap 0
+    carries the start of the pulse of our current word once the instant is
+    past the AFE latency.
+    """
+    echo_taps = plant.near.shape[2]
+    next_taps = NEXT_TAPS_REDUCED if echo_taps == ECHO_TAPS_REDUCED else NEXT_TAPS_FULL
+    near = np.zeros_like(plant.near)
+    for (victim, aggressor), fine in plant.near_fine.items():
+        taps = echo_taps if victim == aggressor else next_taps
+        near[victim, aggressor, :taps] = cable.sample(fine, plant.sample_offset + shift, taps)
+    return near

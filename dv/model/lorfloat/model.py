@@ -18,6 +18,7 @@ LAT_ERR = 9
 TX_AGE = LAT_ERR + FFE_MAIN
 TED_TARGET_SCALE = 2.0 ** 7
 TED_ERROR_SCALE = 2.0 ** 9
+HOLD_STEP_MARGIN = 1
 ANNOUNCE_LEAD = 32
 LAT_OUT = 11
 SWITCH_WINDOW = 24
@@ -129,10 +130,15 @@ class FloatModel:
         self.blw_last = np.zeros(PAIRS)
         self.phi = 0.0
         self.integ = 0.0
+        self.ted_released = False
+        self.hold_count = 0
         self.pga = [32] * PAIRS
         self.agc_peak = [0] * PAIRS
         self.clip_block = np.zeros(PAIRS, dtype=np.int64)
         self.q_eff = np.zeros(PAIRS, dtype=bool)
+
+        self.mse_acc = np.zeros(PAIRS)
+        self.restarts = 0
 
         self.state = IDLE
         self.count = 0
@@ -169,8 +175,9 @@ class FloatModel:
         self._slice(T, cfg, dfe_last)
         self.q_eff = self._qualify(T)
         self._adapt(T, cfg)
-        self._loops(T, cfg, adc)
-        self._sequence(T, cfg, bool(data_start))
+        mse = self.mse_acc / 2.0 ** cfg.mse_shift
+        self._loops(T, cfg, adc, mse)
+        self._sequence(T, cfg, bool(data_start), mse)
 
         self.window = T + 1
         return out
@@ -331,7 +338,7 @@ class FloatModel:
     def _loop_on(self, start):
         return ECHO <= self.state <= DATA and self.state >= start
 
-    def _loops(self, T, cfg, adc):
+    def _loops(self, T, cfg, adc, mse):
         n = T - LAT_ERR
         q = self.q_eff
         e = self.e[n]
@@ -350,10 +357,26 @@ class FloatModel:
         r = cfg.ref_pair
         sign = 1.0 if self.x[n][r] >= 0 else -1.0
         ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
-        if self._loop_on(cfg.start_ted) and q[r]:
+        loop_on = self._loop_on(cfg.start_ted)
+        held = cfg.ted_hold_level != 0 and not self.ted_released
+        if loop_on and not held and q[r]:
             integ = self.integ
             self.integ = integ + ted * 2.0 ** -cfg.ted_ki
             self.phi = (self.phi + ted * 2.0 ** -cfg.ted_kp + integ / 256.0) % 2.0 ** 28
+        if loop_on and held:
+            if mse[r] < 2.0 ** (cfg.ted_hold_level + HOLD_STEP_MARGIN):
+                self.hold_count = 0
+            elif cfg.ted_hold_step and self.hold_count + 1 >= cfg.ted_hold_step:
+                self.phi = (self.phi + 2.0 ** 23) % 2.0 ** 28
+                self.hold_count = 0
+            else:
+                self.hold_count = min(self.hold_count + 1, 0xFFFF)
+            if mse[r] < 2.0 ** cfg.ted_hold_level:
+                self.ted_released = True
+
+        if AGC <= self.state <= DATA and n >= 0:
+            decay = 1.0 - 2.0 ** -cfg.mse_shift
+            self.mse_acc = self.mse_acc * decay + e ** 2
 
         if self.state == AGC:
             block_end = self.count % AGC_BLOCK == AGC_BLOCK - 1
@@ -371,16 +394,44 @@ class FloatModel:
         self.clip_block = np.where(clipped, CLIP_WINDOW + cfg.clip_hold,
                                    np.maximum(self.clip_block - 1, 0))
 
-    def _sequence(self, T, cfg, data_start):
+    def _restart(self, cfg):
+        """Start-up restart: coefficients and front-end loops back to their reset values."""
+        self.echo[:] = 0.0
+        self.next[:] = 0.0
+        self.ffe[:] = 0.0
+        self.ffe[:, FFE_MAIN] = 1.0
+        self.dfe[:] = 0.0
+        self.pending.clear()
+        self.gain = np.full(PAIRS, cfg.gain_init / 256.0)
+        self.blw[:] = 0.0
+        self.pga = [32] * PAIRS
+        self.agc_peak = [0] * PAIRS
+        self.phi = 0.0
+        self.integ = 0.0
+        self.restarts += 1
+        self.ted_released = False
+        self.hold_count = 0
+
+    def _sequence(self, T, cfg, data_start, mse):
         state = self.state
         following = state
+        trusted = self.count + 1 >= 2 ** (cfg.mse_shift + 2)
+
+        def below(threshold):
+            return threshold == 0 or bool(np.all(mse < threshold))
+
         if state == IDLE:
             if cfg.start:
                 following = AGC
         elif AGC <= state <= DFE:
             duration = (cfg.dur_agc, cfg.dur_echo, cfg.dur_ffe, cfg.dur_next, cfg.dur_dfe)[state - AGC]
-            if self.count + 1 >= max(duration, 1):
+            threshold = 0 if state == AGC else cfg.mse_threshold[state - ECHO]
+            converged = threshold != 0 and trusted and below(threshold)
+            if self.count + 1 >= max(duration, 1) or converged:
                 following = state + 1
+                if state == DFE and not below(cfg.mse_threshold[-1]):
+                    following = AGC
+                    self._restart(cfg)
         elif state == EXPORT and data_start:
             following = DATA
             self.switch_index = [T + ANNOUNCE_LEAD - LAT_OUT - cfg.skew[p] for p in range(PAIRS)]

@@ -41,6 +41,7 @@ ALARM_CTRL = 0x00DC
 ALARM_THRESH = 0x00E0
 DIAG_CTRL = 0x00E4
 RESTARTS = 0x00E8
+TED_HOLD = 0x00EC
 SNR_BASE = 0x00F0
 DIAG_TAP = 0x0100
 DIAG_AMPLITUDE = 0x0104
@@ -63,15 +64,16 @@ RW_REGS = {
     GROUP_FFE: (0x0300_0C09, 0x8F1F_1F1F),
     GROUP_DFE: (0x0300_0100, 0x8F1F_1F1F),
     LOOP_START: (0x0003_0303, 0x000F_0F0F),
-    LOOP_GAIN: (0x0801_060A, 0x1F1F_1F1F),
+    LOOP_GAIN: (0x0C03_060A, 0x1F1F_1F1F),
     GAIN_INIT: (128, 0x0000_FFFF),
     AGC: (0x0100_0200, 0x07FF_07FF),
     IMPULSE: (0x0000_0010, 0x3FFF_00FF),
     MSE_CTRL: (10, 0x0000_000F),
     SKEW: (0, 0x0000_FFFF),
     PAIR_MAP: (0x0000_00E4, 0x0000_0FFF),
-    TED_CTRL: (0x0002_4003, 0x0007_FFFF),
+    TED_CTRL: (0x0002_4008, 0x0007_FFFF),
     TED_ACQUIRE: (0x1000, 0x0000_FFFF),
+    TED_HOLD: (0x2000_000F, 0xFFFF_001F),
     MSE_THRESH_BASE: (0, 0xFFFF_FFFF),
     MSE_THRESH_BASE + 4: (0, 0xFFFF_FFFF),
     MSE_THRESH_BASE + 8: (0, 0xFFFF_FFFF),
@@ -151,6 +153,8 @@ class Settings:
     ted_slew: int
     ted_deadband: int
     ted_acquire: int
+    ted_hold_level: int
+    ted_hold_step: int
     mse_threshold: tuple
     alarm_holdoff: int
     retrain_state: int
@@ -327,6 +331,8 @@ class Config:
             ted_slew=_field(r[TED_CTRL], 8, 8),
             ted_deadband=_field(r[TED_CTRL], 16, 3),
             ted_acquire=r[TED_ACQUIRE],
+            ted_hold_level=_field(r[TED_HOLD], 0, 5),
+            ted_hold_step=_field(r[TED_HOLD], 16, 16),
             mse_threshold=tuple(r[MSE_THRESH_BASE + 4 * number] for number in range(5)),
             alarm_holdoff=_field(r[ALARM_CTRL], 0, 16),
             retrain_state=_field(r[ALARM_CTRL], 16, 4),

@@ -1,8 +1,9 @@
-"""Master-role output follower, phase acquisition and realignment events."""
+"""Master-role output follower, loop limit, phase acquisition and realignment events."""
 
 from dataclasses import dataclass
 
 from .fixed import wrap
+from .slots import FFE_MAIN
 
 POSITION_W = 14
 POSITION_MASK = (1 << POSITION_W) - 1
@@ -10,17 +11,22 @@ CODE_W = 10
 CODE_MASK = (1 << CODE_W) - 1
 PHI_POSITION_LSB = 14
 CROSS_HYSTERESIS = 16
+# phi may lead o by DEADBAND + LEAD_MARGIN codes, one more than a crossing needs
+LEAD_MARGIN = CROSS_HYSTERESIS + 1
 SLEW_TIMER_MAX = 255
 
 # Delays of each consumer from the window C that first holds the new code
+FFE_INPUT_LATENCY = 6
+ERROR_LATENCY = 9
 SHIFT_DELAY = 4
 BLOCK_FIRST = SHIFT_DELAY - 2
-BLOCK_LAST = SHIFT_DELAY + 40
+BLOCK_LAST = SHIFT_DELAY + 36 + FFE_MAIN
 CARRY_FIRST = SHIFT_DELAY - 2
 CARRY_LAST = SHIFT_DELAY - 1
-FFE_DELAY = 14
-OUTPUT_DELAY = 17
-# The code holds until the last consumer has seen the realignment
+FFE_DELAY = SHIFT_DELAY + FFE_INPUT_LATENCY + FFE_MAIN
+OUTPUT_DELAY = SHIFT_DELAY + ERROR_LATENCY + FFE_MAIN
+LAST_CONSUMER = max(BLOCK_LAST, FFE_DELAY, OUTPUT_DELAY)
+# The code holds until the output side has seen the realignment
 CROSS_HOLD = OUTPUT_DELAY + 1
 
 
@@ -41,6 +47,9 @@ class Realignment:
     def carries(self, T):
         return self.window + CARRY_FIRST <= T <= self.window + CARRY_LAST
 
+    def done(self, T):
+        return T > self.window + LAST_CONSUMER
+
 
 class Follower:
     """Position o, slew timer, hold counter and acquisition, as held in one window."""
@@ -57,12 +66,30 @@ class Follower:
         # Direction of the last realignment since reset or restart, for the restore flag
         self.last_forward = None
 
+    def restart(self):
+        """Start-up restart. The hold keeps a crossing away from the clear round."""
+        self.clear()
+        self.hold = CROSS_HOLD
+
     @property
     def code(self):
         return self.position & CODE_MASK
 
-    def step(self, T, phi, slew, deadband, acquire, enabled, master):
-        """Moves to the values held in window T + 1. Returns the Realignment held there, if any."""
+    def limit(self, phi, deadband):
+        """phi' clamped to within DEADBAND + 17 codes of o. Returns it and whether it clamped."""
+        lead = deadband + LEAD_MARGIN
+        d = wrap((phi >> PHI_POSITION_LSB) - self.position, POSITION_W)
+        if d > lead:
+            return ((self.position + lead) & POSITION_MASK) << PHI_POSITION_LSB, True
+        if d < -lead:
+            return ((self.position - lead) & POSITION_MASK) << PHI_POSITION_LSB, True
+        return phi, False
+
+    def step(self, T, phi, slew, deadband, acquire, enabled, master, inhibit=False):
+        """Moves to the values held in window T + 1. Returns the Realignment held there, if any.
+
+        inhibit keeps the follower at the boundary code instead of crossing.
+        """
         if not (enabled and master):
             self.acquired = False
             return None
@@ -70,14 +97,16 @@ class Follower:
         position = self.position
         d = wrap((phi >> PHI_POSITION_LSB) - position, POSITION_W)
         step = 0
-        if self.timer >= max(slew, 1) and self.hold == 0:
+        # The slew limit only applies once the phase is acquired
+        paced = not self.acquired or self.timer >= max(slew, 1)
+        if self.hold == 0 and paced:
             if d > deadband:
                 step = 1
             elif d < -deadband:
                 step = -1
         following = (position + step) & POSITION_MASK
         crossing = step != 0 and following >> CODE_W != position >> CODE_W
-        if crossing and abs(d) <= deadband + CROSS_HYSTERESIS:
+        if crossing and (inhibit or abs(d) <= deadband + CROSS_HYSTERESIS):
             step = 0
             crossing = False
             following = position

@@ -2,11 +2,12 @@
 
 import numpy as np
 
+from .slicer import DFE_FRACTION
 from .slots import DFE_TAPS, FFE_MAIN, FFE_PRECURSOR, FFE_TAPS, PAIRS, PHASES, TX_AGE, PhaseTaps
 
 GUARD = 8
 GROUPS = ("ec_head", "ec_tail", "next", "ffe", "dfe")
-WIDTHS = (18 + GUARD, 12 + GUARD, 14 + GUARD, 14 + GUARD, 12 + GUARD)
+WIDTHS = (18 + GUARD, 12 + GUARD, 14 + GUARD, 14 + GUARD, 12 + DFE_FRACTION + GUARD)
 # Regressor ages in window T. The model's FFE line has already taken xf(T-5)
 # when the engine reads it, so xf(T-9-k) sits at age 4+k there, one more than
 # the RTL line.

@@ -15,7 +15,7 @@ from .lms import GROUPS, Bank, build_plans, enable_table, gain_exponents, update
 from .monitor import SNR_RESET, Search, snr
 from .output import PLACEHOLDER, OutputSide, map_lanes
 from .realign import CancellerShift, close_gap
-from .slicer import slice_data, slice_residual, slice_training
+from .slicer import DFE_FRACTION, slice_data, slice_residual, slice_training
 from .slots import DFE_TAPS, FFE_MAIN, FFE_TAPS, PAIRS, TAPS_PER_LANE, Sizes
 from .window import plan_access, register_word
 
@@ -26,7 +26,8 @@ STATE_NAMES = ("idle", "agc", "echo", "ffe", "next", "dfe", "export", "data", "q
 # Slicer modes
 RESIDUAL, TRAINING, DATAMODE = range(3)
 
-# Group number of the DFE, in GROUP_* register order
+# Group numbers, in GROUP_* register order
+CANCELLER_GROUPS = (0, 1, 2)
 G_DFE = 4
 
 GUARD = 8
@@ -39,6 +40,8 @@ LAT_ERR = 9
 ANNOUNCE_LEAD = 32
 LAT_OUT = 11
 SWITCH_WINDOW = 24
+# Data windows after the announcement in which the follower takes no crossing
+CROSS_SETTLE = 64
 CLIP_WINDOW = 24
 AGC_BLOCK = 256
 
@@ -51,6 +54,8 @@ COUNT_MAX = 0xFFFF
 STATE_COUNT_MAX = (1 << 20) - 1
 TIMER_MAX = 0xFFFF
 PHI_MASK = (1 << 28) - 1
+HALF_SYMBOL = 1 << 23
+HOLD_STEP_MARGIN = 1
 
 # FFE input with three fraction bits and a gain of 20 bits (12 fraction bits)
 INPUT_W = 13
@@ -164,6 +169,8 @@ class RefModel:
         self.phi = 0
         self.integ = 0
         self.ted = 0
+        self.ted_released = False
+        self.hold_count = 0
         self.pga = [32] * PAIRS
         self.agc_peak = [0] * PAIRS
         self.clip_block = [0] * PAIRS
@@ -172,6 +179,7 @@ class RefModel:
         self.mse_acc = [0] * PAIRS
         self.q_list = [False] * PAIRS
         self.q_eff = np.zeros(PAIRS, dtype=bool)
+        self.realign_block = False
 
         self.agc_count = 0
 
@@ -518,7 +526,8 @@ class RefModel:
         else:
             own = self.qualify[T - LAT_ERR].tolist()
             self.q_list = [bool(o) and b == 0 for o, b in zip(own, self.clip_block)]
-        if any(r.blocks(T) for r in self.realignments):
+        self.realign_block = any(r.blocks(T) for r in self.realignments)
+        if self.realign_block:
             self.q_list = [False] * PAIRS
         return np.array(self.q_list)
 
@@ -560,7 +569,7 @@ class RefModel:
         regressor = np.concatenate((
             self.tx_line.buf.ravel()[plan.tx_offset + self.tx_line.head],
             self.xf_line.buf.ravel()[plan.xf_offset + self.xf_line.head],
-            self.history_read.ravel()[history_index],
+            self.history_read.ravel()[history_index] << DFE_FRACTION,
         ))
         table = enable_table(enabled, q, cfg.ref_pair)
         exponent = gain_exponents([acc >> 8 for acc in self.gain_acc])
@@ -591,20 +600,42 @@ class RefModel:
         e_last = int(self.e.data[r, (n - 1) & (RING - 1)])
         self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - sign * (e_last << TED_ERROR_SHIFT)
         phi = self.phi
-        loop_on = self._loop_on(cfg.start_ted)
+        held = cfg.ted_hold_level != 0 and not self.ted_released
+        loop_on = self._loop_on(cfg.start_ted) and not held
         if loop_on and q[r]:
             integ = self.integ
-            # The master role holds the integrator once the phase is acquired
-            if not self.follower.acquired:
-                self.integ = sat(integ + (self.ted >> cfg.ted_ki), 32)
-            self.phi = (self.phi + (self.ted >> cfg.ted_kp) + (integ >> 8)) & PHI_MASK
+            following = (self.phi + rs(self.ted, cfg.ted_kp) + rs(integ, 8)) & PHI_MASK
+            clamped = False
+            if cfg.role_master:
+                following, clamped = self.follower.limit(following, cfg.ted_deadband)
+            # The master role holds the integrator once the phase is acquired and while
+            # the follower lags, so it cannot wind up
+            if not (self.follower.acquired or clamped):
+                self.integ = sat(integ + rs(self.ted, cfg.ted_ki), 32)
+            self.phi = following
+        # The follower tracks phi whenever the loop is enabled, held or not
         realignment = self.follower.step(T, phi, cfg.ted_slew, cfg.ted_deadband, cfg.ted_acquire,
-                                         loop_on, cfg.role_master)
+                                         self._loop_on(cfg.start_ted), cfg.role_master,
+                                         self._crossing_inhibited(T, cfg))
         if realignment:
             self.realignments.append(realignment)
 
-        # Monitor
-        if AGC <= self.state <= DATA and n >= 0:
+        # Hold until the reference pair has trained. A pair that stays above twice the
+        # level cannot train at this phase, so we try the other half of the symbol.
+        if self._loop_on(cfg.start_ted) and held:
+            mse_r = self.status["mse"][r]
+            if mse_r < 1 << cfg.ted_hold_level + HOLD_STEP_MARGIN:
+                self.hold_count = 0
+            elif cfg.ted_hold_step and self.hold_count + 1 >= cfg.ted_hold_step:
+                self.phi = (self.phi + HALF_SYMBOL) & PHI_MASK
+                self.hold_count = 0
+            else:
+                self.hold_count = min(self.hold_count + 1, TIMER_MAX)
+            if mse_r < 1 << cfg.ted_hold_level:
+                self.ted_released = True
+
+        # Monitor, skipping the errors that a realignment keeps from the loops
+        if AGC <= self.state <= DATA and n >= 0 and not self.realign_block:
             shift = cfg.mse_shift
             self.mse_acc = [min(a - (a >> shift) + e[p] * e[p], MSE_ACC_MAX)
                             for p, a in enumerate(self.mse_acc)]
@@ -640,7 +671,9 @@ class RefModel:
             self.agc_peak = [0] * PAIRS
             self.integ = 0
             self.phi = 0
-            self.follower.clear()
+            self.follower.restart()
+            self.ted_released = False
+            self.hold_count = 0
 
         # Clip block and count
         clipped = [word == ADC_MIN or word == ADC_MAX for word in adc]
@@ -756,7 +789,15 @@ class RefModel:
                 self.shifter.apply(self.ec_head, self.ec_tail, self.next, realignment.forward,
                                    realignment.restore)
         # Keep what the Q block and the output side still need
-        self.realignments = [r for r in self.realignments if T <= r.window + 48]
+        self.realignments = [r for r in self.realignments if not r.done(T)]
+
+    def _crossing_inhibited(self, T, cfg):
+        """The follower waits at the boundary around the data switch, during a search or a freeze."""
+        switching = self.state == EXPORT or (
+            self.announce is not None and self.announce < T <= self.announce + CROSS_SETTLE)
+        searching = self.search is not None and self.search.busy(T)
+        frozen = any(cfg.groups[number].freeze for number in CANCELLER_GROUPS)
+        return switching or searching or frozen
 
     def _carried(self, access):
         """Carries a window write whose slot falls just before a shift edge to the next round."""

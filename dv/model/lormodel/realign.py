@@ -6,17 +6,16 @@ from .fixed import sat_array
 from .slots import FFE_MAIN, PAIRS
 
 GUARD = 8
-HEAD_W = 18 + GUARD
 TAIL_W = 12 + GUARD
 TAIL_SHIFT = 2
 
 
 class CancellerShift:
-    """End guards and the kept head-tail difference of every canceller."""
+    """End guards and the head and tail boundary guard of every canceller."""
 
     def __init__(self, sizes):
         self.echo_guard = np.zeros(PAIRS, dtype=np.int64)
-        self.echo_kept = np.zeros(PAIRS, dtype=np.int64)
+        self.boundary_guard = np.zeros(PAIRS, dtype=np.int64)
         self.next_guard = np.zeros(3 * PAIRS, dtype=np.int64)
         self.head = sizes.ec_head
 
@@ -28,13 +27,14 @@ class CancellerShift:
 
         # Head and tail boundary
         if forward:
-            first_tail = sat_array(line[:, head - 1] >> TAIL_SHIFT, TAIL_W)
-            moved[:, head] = first_tail
-            self.echo_kept = line[:, head - 1] - (first_tail << TAIL_SHIFT)
+            self.boundary_guard = line[:, head - 1].copy()
+            moved[:, head] = sat_array(line[:, head - 1] >> TAIL_SHIFT, TAIL_W)
         else:
             last_head = line[:, head] << TAIL_SHIFT
+            # A first tail tap that changed since the forward shift wins over the guard
             if restore:
-                last_head = sat_array(last_head + self.echo_kept, HEAD_W)
+                kept = sat_array(self.boundary_guard >> TAIL_SHIFT, TAIL_W)
+                last_head = np.where(line[:, head] == kept, self.boundary_guard, last_head)
             moved[:, head - 1] = last_head
 
         ec_head[...] = moved[:, :head]

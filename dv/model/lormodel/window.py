@@ -66,7 +66,7 @@ def decode(addr, sizes, pair_map, ref_pair):
         if tap > DFE_TAPS:
             return None
         pair = pair_map[lane]
-        return Target("dfe", pair, tap - 1, 12 + GUARD, _cycle(dfe_entry(pair, tap)))
+        return Target("dfe", pair, tap - 1, 14 + GUARD, _cycle(dfe_entry(pair, tap)))
     return None
 
 

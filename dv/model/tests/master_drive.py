@@ -1,10 +1,20 @@
 """Master-role runs whose phase accumulator is steered by the test."""
 
+import importlib
+import shutil
+import sys
+from pathlib import Path
+
 import numpy as np
 
+import lormodel
 from model_drive import Run, short_config
 
 POSITION = 1 << 14
+EXPORT = 6
+# The PCS must not announce in the first windows of export in the master role
+ANNOUNCE_EARLIEST = 32
+NEVER = 15
 
 
 def master_config(slew=1, deadband=2, acquire=0, master=True, **writes):
@@ -15,14 +25,49 @@ def master_config(slew=1, deadband=2, acquire=0, master=True, **writes):
     return cfg
 
 
+def main_tap_model(main_tap, folder):
+    """RefModel of a copy of the model package whose FFE main tap is main_tap.
+
+    The copy is built in folder, so every span that the model derives from its
+    main-tap constant moves with it.
+    """
+    if main_tap == lormodel.slots.FFE_MAIN:
+        return lormodel.RefModel
+    name = f"lormodel_main{main_tap}"
+    package = Path(folder) / name
+    if not package.exists():
+        shutil.copytree(Path(lormodel.__file__).parent, package,
+                        ignore=shutil.ignore_patterns("__pycache__"))
+        slots = package / "slots.py"
+        text = slots.read_text()
+        main = f"FFE_MAIN = {lormodel.slots.FFE_MAIN}\n"
+        precursor = f"FFE_PRECURSOR = {lormodel.slots.FFE_PRECURSOR}\n"
+        assert text.count(main) == 1 and text.count(precursor) == 1
+        text = text.replace(main, f"FFE_MAIN = {main_tap}\n")
+        slots.write_text(text.replace(precursor, f"FFE_PRECURSOR = {main_tap - 1}\n"))
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
+    return importlib.import_module(name).RefModel
+
+
+def idle_groups(cfg):
+    """Keeps every group from adapting without its FREEZE bit, which would stop crossings."""
+    for addr in (0x30, 0x34, 0x38, 0x3C, 0x40):
+        cfg.write(addr, cfg.read(addr) & ~(0xF << 24) | NEVER << 24)
+
+
 class Steered:
     """Sets phi before every window, so u = phi[27:14] follows the test, not the loop.
 
     The ADC and transmit words are random and small enough never to clip.
     """
 
-    def __init__(self, cfg, reduced=True, keep_coefficients=False, seed=5):
+    def __init__(self, cfg, reduced=True, keep_coefficients=False, seed=5, model_class=None):
         self.run = Run(cfg, reduced=reduced, keep_coefficients=keep_coefficients)
+        if model_class is not None:
+            self.run.model = model_class(cfg, reduced=reduced)
+            if keep_coefficients:
+                self.run.coefficients = [self.run.model.coefficients()]
         self.model = self.run.model
         self.rng = np.random.default_rng(seed)
         self.events = []
@@ -32,6 +77,9 @@ class Steered:
         return self.model.window
 
     def step(self, u, data_start=0):
+        if data_start and self.model.cfg.settings().role_master:
+            assert self.model.state == EXPORT and self.model.count >= ANNOUNCE_EARLIEST, \
+                "announcement in the first windows of export"
         self.model.phi = (u % POSITION) << 14
         adc = self.rng.integers(-300, 300, 4).tolist()
         tx = self.rng.integers(-512, 512, 4).tolist()
@@ -44,6 +92,13 @@ class Steered:
         """Keeps u at the follower position plus offset."""
         for _ in range(count):
             self.step(self.model.follower.position + offset)
+
+    def announce(self, offset=0):
+        """Holds until the earliest allowed announcement and pulses it. Returns T_a."""
+        while not (self.model.state == EXPORT and self.model.count >= ANNOUNCE_EARLIEST):
+            self.hold(1, offset)
+        self.step(self.model.follower.position + offset, data_start=1)
+        return self.window - 1
 
     def cross(self, forward, limit=40):
         """Drives u past the boundary until a crossing is held, then holds u there."""

@@ -187,7 +187,7 @@ def test_precoder_matches_the_equation():
         history = [int(v) for v in sent[first - 24:first]]
         for k in range(first, first + 500):
             feedback = sum(int(b) * x for b, x in zip(taps[pair], reversed(history[-24:])))
-            value = 64 * int(levels[k]) - ((feedback + 256) >> 9)
+            value = 64 * int(levels[k]) - ((feedback + 1024) >> 11)
             expected = (value + 1024) % 2048 - 1024
             assert sent[k] == expected
             assert levels[k] % 2 == 1 and -15 <= levels[k] <= 15

@@ -89,17 +89,40 @@ def sat_rows(values):
     return np.array([sat(int(v), 20) for v in values])
 
 
-def test_backward_restore_adds_the_kept_difference():
+def test_backward_restore_takes_the_guard_only_while_the_tail_tap_is_unchanged():
     sizes = Sizes.build(True)
     head, tail, near = registers(sizes, 6)
     shifter = CancellerShift(sizes)
-    head[3, -1] = (1 << 25) - 1
-    head[2, -1] = 12345
+    head[0, -1] = 12345
+    head[1, -1] = (1 << 25) - 1
+    head[2, -1] = -(1 << 25) + 3
+    head[3, -1] = 12347
     h1, t1, n1 = shifted(sizes, head, tail, near, shifter, True, False)
-    assert t1[3, 0] == (1 << 19) - 1
-    # A first tail tap changed in between comes back with the same kept difference
-    t1[3, 0] = 1000
-    t1[2, 0] = -(1 << 19)
+    assert t1[:, 0].tolist() == [3086, (1 << 19) - 1, -(1 << 19), 3086]
+    # Pairs 2 and 3 have adapted their first tail tap since the shift
+    t1[2, 0] = 1000
+    t1[3, 0] = 3087
     h2, t2, _ = shifted(sizes, h1, t1, n1, shifter, False, True)
-    assert h2[3, -1] == 4000 + (1 << 25) - 1 - (((1 << 19) - 1) << 2)
-    assert h2[2, -1] == -(1 << 19) * 4 + 1
+    assert h2[:, -1].tolist() == [12345, (1 << 25) - 1, 4000, 3087 * 4]
+    assert (h2[:, :-1] == head[:, :-1]).all() and (t2[:, :-1] == t1[:, 1:]).all()
+
+
+def test_guard_is_taken_at_every_forward_shift():
+    sizes = Sizes.build(True)
+    head, tail, near = registers(sizes, 7)
+    shifter = CancellerShift(sizes)
+    h1, t1, n1 = shifted(sizes, head, tail, near, shifter, True, False)
+    h2, t2, n2 = shifted(sizes, h1, t1, n1, shifter, True, False)
+    # The guard is now the register that tap 31 held before the second shift
+    h3, t3, _ = shifted(sizes, h2, t2, n2, shifter, False, True)
+    assert (h3[:, -1] == h1[:, -1]).all() and (h3[:, -1] == head[:, -2]).all()
+
+
+def test_backward_without_restore_ignores_the_guard():
+    sizes = Sizes.build(True)
+    head, tail, near = registers(sizes, 8)
+    head[:, -1] = [12345, 1, -7, (1 << 25) - 1]
+    shifter = CancellerShift(sizes)
+    h1, t1, n1 = shifted(sizes, head, tail, near, shifter, True, False)
+    h2, _, _ = shifted(sizes, h1, t1, n1, shifter, False, False)
+    assert h2[:, -1].tolist() == [3086 * 4, 0, -8, ((1 << 19) - 1) * 4]

@@ -37,14 +37,15 @@ def test_history_holds_through_data_mode():
     decisions = {n: np.ones(4, dtype=np.int64) for n in range(-5 - TAPS, -5)}
     for n in range(-5, switch):
         past = np.array([decisions[n - k] for k in range(1, TAPS + 1)]).T
-        feedback = np.einsum("ij,ij->i", taps, past)
+        # Taps in quarter soft units
+        feedback = (np.einsum("ij,ij->i", taps, past) + 2) >> 2
         decisions[n] = np.where((s[n] if n >= 0 else 0) - feedback >= 0, 1, -1)
 
     held = np.array([decisions[switch - k] for k in range(1, TAPS + 1)]).T
     # A history that kept shifting in the newest decision through data mode
     shifted = np.repeat(decisions[switch - 1][:, None], TAPS, axis=1)
-    feedback_held = np.einsum("ij,ij->i", taps, held)
-    feedback_shifted = np.einsum("ij,ij->i", taps, shifted)
+    feedback_held = (np.einsum("ij,ij->i", taps, held) + 2) >> 2
+    feedback_shifted = (np.einsum("ij,ij->i", taps, shifted) + 2) >> 2
     assert np.all(feedback_held != feedback_shifted)
     expected = np.clip(s[resume] - feedback_held, -8192, 8191)
     assert soft[resume].tolist() == expected.tolist()

@@ -1,4 +1,4 @@
-from lormodel.follower import Follower
+from lormodel.follower import CROSS_HOLD, Follower
 
 MASTER = dict(enabled=True, master=True)
 
@@ -16,12 +16,35 @@ def run(follower, targets, slew=1, deadband=2, acquire=0, **flags):
     return codes, positions, events
 
 
-def test_slew_limits_the_step_rate():
-    codes, _, events = run(Follower(), [100] * 40, slew=5)
+def acquired_follower():
+    follower = Follower()
+    follower.acquired = True
+    return follower
+
+
+def test_slew_limits_the_step_rate_once_acquired():
+    codes, _, events = run(acquired_follower(), [100] * 40, slew=5)
     # The timer starts at 0, so steps are taken in windows 5, 10, 15 and held one window later
     steps = [T for T in range(1, 40) if codes[T] != codes[T - 1]]
     assert steps == list(range(6, 40, 5))
     assert codes[-1] == len(steps) and not events
+
+
+def test_steps_every_window_before_acquisition():
+    follower = Follower()
+    codes, _, _ = run(follower, [100] * 20, slew=5, acquire=3)
+    assert codes == list(range(20)) and not follower.acquired
+
+    # Three windows at d = 0 set the bit from window 3, then the slew limit applies
+    follower = Follower()
+    acquired, positions = [], []
+    for T, u in enumerate([0] * 3 + [100] * 17):
+        acquired.append(follower.acquired)
+        positions.append(follower.position)
+        follower.step(T, u << 14, 5, 2, 3, True, True)
+    assert acquired == [False] * 3 + [True] * 17
+    # The timer ran through the windows at d = 0, so the first step is taken in window 5
+    assert positions == [0] * 6 + [1] * 5 + [2] * 5 + [3] * 4
 
 
 def test_deadband():
@@ -29,11 +52,11 @@ def test_deadband():
     assert set(codes) == {0}
     codes, _, _ = run(Follower(), [3] * 10)
     # Steps while d = 3 - o > 2, so o stops at 1
-    assert codes[1:] == [0] + [1] * 8
+    assert codes == [0] + [1] * 9
     follower = Follower()
     follower.position = 5
     codes, _, _ = run(follower, [2] * 10)
-    assert codes[2:] == [4] * 8
+    assert codes == [5] + [4] * 9
     # From code 0 the same distance down would cross, which needs the hysteresis
     codes, _, events = run(Follower(), [-3] * 10)
     assert set(codes) == {0} and not events
@@ -58,13 +81,13 @@ def test_crossing_needs_the_hysteresis_and_holds():
 def test_backward_crossing_and_restore_sequence():
     follower = Follower()
     _, positions, events = run(follower, [-20] * 3)
-    assert positions[2] == (1 << 14) - 1 and len(events) == 1
-    assert events[0].window == 2 and not events[0].forward and not events[0].restore
+    assert positions[1] == (1 << 14) - 1 and len(events) == 1
+    assert events[0].window == 1 and not events[0].forward and not events[0].restore
     # Straight back up: a forward crossing that restores
     _, positions, events = run(follower, [25] * 30)
     assert [e.forward for e in events] == [True] and events[0].restore
-    # The hold ran out in window 17 of this run, so the crossing is held from window 18
-    assert events[0].window == 18 and positions[18:] == [0] * 12
+    # The hold ran out in window 16 of this run, so the crossing is held from window 17
+    assert events[0].window == 17 and positions[17:] == [0] * 13
     # Down twice: the first restores, the second goes the same way and does not
     follower.position = 0
     _, _, first = run(follower, [-20] * 30)
@@ -107,3 +130,49 @@ def test_acquire_zero_never_sets():
     for T in range(100):
         follower.step(T, 0, 1, 2, 0, True, True)
     assert not follower.acquired and follower.count == 0
+
+
+def test_inhibit_waits_at_the_boundary_code():
+    follower = Follower()
+    follower.position = 1020
+    # Up to the boundary code, then no crossing while inhibited however far u runs
+    codes, positions, events = run(follower, [1100] * 20, inhibit=True)
+    assert positions[3:] == [1023] * 17 and not events
+    # Other steps go on: down is no crossing
+    codes, _, _ = run(follower, [1010] * 5, inhibit=True)
+    assert codes == [1023, 1022, 1021, 1020, 1019]
+    follower.position = 1023
+    _, positions, events = run(follower, [1100] * 3)
+    assert len(events) == 1 and positions[1] == 1024
+    # A backward crossing waits the same way
+    follower = Follower()
+    _, positions, events = run(follower, [-40] * 10, inhibit=True)
+    assert positions == [0] * 10 and not events
+
+
+def test_restart_loads_the_hold():
+    follower = Follower()
+    run(follower, [-20] * 3)
+    follower.acquired = True
+    follower.restart()
+    assert (follower.position, follower.timer, follower.hold, follower.count) == (0, 0, CROSS_HOLD, 0)
+    assert CROSS_HOLD == 18 and not follower.acquired
+    # No step at all until the hold has run down, and the next crossing does not restore
+    _, positions, events = run(follower, [-40] * 20)
+    assert positions[:19] == [0] * 19 and positions[19] == (1 << 14) - 1
+    assert len(events) == 1 and not events[0].restore
+
+
+def test_limit_keeps_phi_within_reach():
+    follower = Follower()
+    follower.position = 100
+    # D = DEADBAND + 17 codes either side of o, modulo 2^14
+    assert follower.limit(119 << 14 | 0x3FFF, 2) == (119 << 14 | 0x3FFF, False)
+    assert follower.limit(120 << 14, 2) == (119 << 14, True)
+    assert follower.limit(81 << 14, 2) == (81 << 14, False)
+    assert follower.limit((81 << 14) - 1, 2) == (81 << 14, True)
+    assert follower.limit(5000 << 14, 7) == (124 << 14, True)
+    follower.position = 5
+    assert follower.limit(((1 << 14) - 30) << 14, 0) == (((1 << 14) - 12) << 14, True)
+    follower.position = (1 << 14) - 3
+    assert follower.limit(40 << 14, 1) == (15 << 14, True)

@@ -14,7 +14,7 @@ GROUPS = {
     "ffe": (0x3C, 6, 7, 5, 3),
     "dfe": (0x40, 0, 2, 4, 5),
 }
-WIDTHS = {"ec_head": 26, "ec_tail": 20, "next": 22, "ffe": 22, "dfe": 20}
+WIDTHS = {"ec_head": 26, "ec_tail": 20, "next": 22, "ffe": 22, "dfe": 22}
 MAIN = 4
 PRECURSOR = 3
 # Canceller regressor age of tap 0: error latency 9 plus the main tap
@@ -150,7 +150,8 @@ def test_partial_update_bit_exact(reduced):
                 step = -rnd(e[:, None] * reg, mu)
             else:
                 taps = np.nonzero(dfe_phase == T % 4)[0]
-                reg = a_at(T - 9 - (taps + 1))
+                # The DFE regressor is 4 a, for taps with two fraction bits
+                reg = 4 * a_at(T - 9 - (taps + 1))
                 mask = np.repeat(q[:, None], len(taps), axis=1)
                 step = rnd(e[:, None] * reg, mu)
             lk = tz(c[:, taps], leak) if leak else 0

@@ -111,8 +111,8 @@ def test_timing_loop():
         sign = 1 if x[T, 2] >= 0 else -1
         ted = 37 * 128 - sign * int(e[T - 1, 2]) * 512
         if 3 <= states[T] <= 7 and q[T, 2]:
-            assert integ[T + 1] == sat(integ[T] + (ted >> 6), 32)
-            assert phi[T + 1] == (phi[T] + (ted >> 4) + (integ[T] >> 8)) % (1 << 28)
+            assert integ[T + 1] == sat(integ[T] + rs(ted, 6), 32)
+            assert phi[T + 1] == (phi[T] + rs(ted, 4) + rs(integ[T], 8)) % (1 << 28)
             moved += 1
         else:
             assert (phi[T + 1], integ[T + 1]) == (phi[T], integ[T])
@@ -148,7 +148,7 @@ def test_monitor_saturates_at_forty_bits():
     ffe[:, 2] = 8191 << 8
     ffe[:, 3] = 8191 << 8
     # DFE sum of -49152 keeps z far above the slicer level, so e saturates at 8191
-    model.set_coefficients(ffe=ffe, dfe=np.full((4, 24), -2048 << 8))
+    model.set_coefficients(ffe=ffe, dfe=np.full((4, 24), -8192 << 8))
     for T in range(24_000):
         model.step([1000, 1000, 1000, 1000], [0] * 4)
     assert model.e[T - 9].tolist() == [8191] * 4

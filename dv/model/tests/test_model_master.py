@@ -1,8 +1,8 @@
 import numpy as np
 import pytest
 
-from master_drive import Steered, master_config
-from model_drive import freeze_all
+from master_drive import Steered, idle_groups, main_tap_model, master_config
+from model_drive import Run
 
 SKEW = (0, 12, 5, 3)
 PAIR_MAP = (2, 0, 3, 1)
@@ -17,9 +17,17 @@ def sat(v, w):
     return int(min(max(v, -(1 << (w - 1))), (1 << (w - 1)) - 1))
 
 
+def rs(v, s):
+    """Half away from zero, written with a division so it is independent of the model."""
+    if s == 0:
+        return v
+    magnitude = (abs(v) + (1 << (s - 1))) // (1 << s)
+    return magnitude if v >= 0 else -magnitude
+
+
 def frozen(reduced=True, keep_coefficients=True, seed=9, **writes):
     cfg = master_config(**writes)
-    freeze_all(cfg)
+    idle_groups(cfg)
     steered = Steered(cfg, reduced=reduced, keep_coefficients=keep_coefficients)
     rng = np.random.default_rng(seed)
     size = steered.model.size
@@ -97,21 +105,70 @@ def test_two_forward_shifts_fill_zero():
     assert (held[second.shift_window - 1]["next"][:, 1:] == held[0]["next"][:, :-1]).all()
 
 
-def test_qualify_block_and_loops_hold():
-    cfg = master_config()
-    steered = Steered(cfg)
+@pytest.fixture(scope="module", params=(4, 6))
+def main_tap(request, tmp_path_factory):
+    """FFE main tap M and the model built with it."""
+    return request.param, main_tap_model(request.param, tmp_path_factory.getbasetemp())
+
+
+def test_qualify_block_and_loops_hold(main_tap):
+    M, model_class = main_tap
+    steered = Steered(master_config(), model_class=model_class)
     steered.hold(30)
     event = steered.cross(False)
     steered.hold(60)
     q = np.array(steered.run.loops["q"])
     gain = np.array(steered.run.loops["gain_acc"])
-    C = event.window
+    S = event.shift_window
     for T in range(12, len(q)):
-        blocked = C + 2 <= T <= C + 44
+        blocked = S - 2 <= T <= S + 36 + M
         assert q[T].tolist() == [not blocked] * 4, T
         if blocked:
             assert (gain[T + 1] == gain[T]).all(), T
-    assert (gain[C + 46] != gain[C + 45]).any()
+    assert (gain[S + 38 + M] != gain[S + 37 + M]).any()
+
+
+def test_close_realignments_block_the_union():
+    steered = Steered(master_config())
+    steered.hold(30)
+    first = steered.cross(False)
+    second = steered.cross(True)
+    steered.hold(70)
+    assert second.window == first.window + 19
+    q = [bool(row.all()) for row in steered.run.loops["q"]]
+    assert not any(q[first.shift_window - 2:second.shift_window + 41])
+    assert q[first.shift_window - 3] and q[second.shift_window + 41]
+
+
+def test_monitor_skips_the_block(main_tap):
+    M, model_class = main_tap
+    # Errors of 100 soft units or more count as impulses
+    steered = Steered(master_config(**{"0x54": 100 << 16}), model_class=model_class)
+    counts = [steered.model.impulse_count]
+    for T in range(110):
+        down = T >= 30 and not steered.events
+        steered.step(steered.model.follower.position - (40 if down else 0))
+        counts.append(steered.model.impulse_count)
+    event = steered.events[0]
+    shift = steered.model.cfg.settings().mse_shift
+    S = event.shift_window
+    e = steered.run.stream("e", 9)
+    impulse = steered.run.stream("impulse", 9)
+    states = steered.run.loops["state"]
+    mse = steered.run.loops["mse_acc"]
+    skipped = counted = 0
+    for T in range(len(steered.run.out) - 1):
+        n = T - 9
+        blocked = S - 2 <= T <= S + 36 + M
+        runs = 1 <= states[T] <= 7 and n >= 0 and not blocked
+        want = [min(a - (a >> shift) + int(e[n, p]) ** 2, (1 << 40) - 1) if runs else a
+                for p, a in enumerate(mse[T])]
+        assert list(mse[T + 1]) == want, T
+        step = [int(i) if runs else 0 for i in impulse[n]]
+        assert list(counts[T + 1]) == [c + i for c, i in zip(counts[T], step)], T
+        skipped += blocked and impulse[n].any()
+        counted += runs and impulse[n].any()
+    assert skipped > 10 and counted > 10
 
 
 def test_window_writes_straddling_the_shift_are_carried():
@@ -193,7 +250,10 @@ def test_restart_clears_the_follower_and_the_restore():
     assert out[W].phase_acquired == 1 and out[W].phase_code == 0
     assert out[W + 1].phase_acquired == 0 and out[W + 1].phase_code == 0
     assert steered.model.follower.position == 0
+    enabled = steered.window
     backward = steered.cross(False)
+    # The restart loaded the hold with 18, and it only counts down in enabled windows
+    assert backward.window == enabled + 19
     assert forward.forward and not forward.restore
     assert not backward.forward and not backward.restore
 
@@ -218,3 +278,144 @@ def test_shift_lands_before_the_restart_clear(early):
     # Clear round 40..43, every canceller tap reads 0 from window 45
     assert line(held[44]).any() and not line(held[45]).any()
     assert not held[45]["next"].any()
+
+
+def test_no_crossing_from_export_to_the_end_of_the_data_settle():
+    steered = Steered(master_config(**{"0x1C": 10}))
+    steered.walk_to_code(5, True)
+    while steered.model.state != 6:
+        steered.hold(1)
+    export = steered.window
+    announce = steered.announce(-40)
+    steered.hold(80, -40)
+    states = steered.run.loops["state"]
+    assert states[export - 1] == 5 and announce >= export + 32 and states[announce + 1] == 7
+    # Down steps go on to the boundary code, and the crossing waits until T_a + 64 has passed
+    codes = [out.phase_code for out in steered.run.out]
+    assert codes[export:export + 6] == [5, 4, 3, 2, 1, 0]
+    assert set(codes[export + 5:announce + 66]) == {0}
+    assert [event.window for event in steered.events] == [announce + 66]
+    assert codes[announce + 66] == 1023
+
+
+def test_no_crossing_while_a_search_is_busy():
+    steered = Steered(master_config())
+    steered.hold(9)
+    steered.model.cfg.write(0xE4, 1)
+    start = steered.window
+    steered.hold(1)
+    steered.hold(40, -40)
+    # Reduced size: busy up to three rounds after the first window of round phase 0 after
+    # the start, and the step of the window after that is held one window later
+    first = (start + 4) // 4 * 4
+    assert [event.window for event in steered.events] == [first + 14]
+
+
+@pytest.mark.parametrize("group, waits", [(0x30, True), (0x34, True), (0x38, True),
+                                          (0x3C, False), (0x40, False)])
+def test_freeze_of_a_canceller_stops_crossings(group, waits):
+    steered = Steered(master_config())
+    steered.hold(9)
+    cfg = steered.model.cfg
+    cfg.write(group, cfg.read(group) | 1 << 31)
+    begin = steered.window
+    steered.hold(20, -40)
+    cfg.write(group, cfg.read(group) & ~(1 << 31))
+    steered.hold(3, -40)
+    windows = [event.window for event in steered.events]
+    assert windows == ([begin + 21] if waits else [begin + 1])
+
+
+def wrap14(v):
+    v &= (1 << 14) - 1
+    return v - (1 << 14) if v >> 13 else v
+
+
+# Windows in which the test forces I to either end of its range
+FORCED = (20, 80)
+
+
+def run_loop(master, deadband=3, windows=140):
+    """Lets the loop run on its own with the integrator forced far out at two points."""
+    run = Run(master_config(deadband=deadband, master=master), reduced=True)
+    model = run.model
+    rng = np.random.default_rng(17)
+    positions = []
+    for T in range(windows):
+        if T in FORCED:
+            model.integ = (1 << 31) - 1 if T == FORCED[0] else -(1 << 31)
+        positions.append(model.follower.position)
+        run.step(rng.integers(-300, 300, 4).tolist(), rng.integers(-512, 512, 4).tolist())
+    return run, positions
+
+
+def expected_loop(run, T, positions, master, deadband):
+    """phi and I held in window T + 1, from the Timing loop equations and the Loop limit."""
+    cfg = run.model.cfg.settings()
+    phi, integ = run.loops["phi"][T], run.loops["integ"][T]
+    ted = run.out[T].debug["ted"]
+    running = 3 <= run.loops["state"][T] <= 7 and run.loops["q"][T][cfg.ref_pair]
+    if not running:
+        return phi, integ, False
+    following = (phi + rs(ted, cfg.ted_kp) + rs(integ, 8)) % (1 << 28)
+    integ_next = min(max(integ + rs(ted, cfg.ted_ki), -(1 << 31)), (1 << 31) - 1)
+    if not master:
+        return following, integ_next, False
+    limit = deadband + 17
+    o = positions[T]
+    d = wrap14((following >> 14) - o)
+    if d > limit:
+        return ((o + limit) % (1 << 14)) << 14, integ, True
+    if d < -limit:
+        return ((o - limit) % (1 << 14)) << 14, integ, True
+    return following, integ_next, False
+
+
+@pytest.mark.parametrize("deadband", [0, 3, 7])
+def test_loop_limit_clamps_phi_and_holds_the_integrator(deadband):
+    run, positions = run_loop(True, deadband)
+    clamped = []
+    for T in range(len(run.out) - 1):
+        if T + 1 in FORCED:
+            clamped.append(False)
+            continue
+        phi, integ, clamp = expected_loop(run, T, positions, True, deadband)
+        assert (run.loops["phi"][T + 1], run.loops["integ"][T + 1]) == (phi, integ), T
+        clamped.append(clamp)
+    # Clamped both ways, and the integrator kept its forced values
+    assert sum(clamped[20:80]) > 30 and sum(clamped[80:]) > 30
+    integ = run.loops["integ"]
+    assert sum(integ[T + 1] != integ[T] for T in range(19)) > 3
+    assert run.loops["integ"][79] == (1 << 31) - 1 and run.loops["integ"][139] == -(1 << 31)
+    # Before acquisition the follower steps in every window that the hold allows
+    assert positions[40] - positions[30] == 10 and positions[100] - positions[90] == -10
+
+
+def test_slave_role_has_no_loop_limit():
+    run, positions = run_loop(False)
+    far = 0
+    for T in range(len(run.out) - 1):
+        if T + 1 in FORCED:
+            continue
+        phi, integ, _ = expected_loop(run, T, positions, False, 3)
+        assert (run.loops["phi"][T + 1], run.loops["integ"][T + 1]) == (phi, integ), T
+        far += abs(wrap14((phi >> 14) - (run.loops["phi"][T] >> 14))) > 100
+    assert far > 50
+
+
+def test_follower_tracks_a_held_loop():
+    # A long AGC phase builds up the MSE, so the loop stays held at LEVEL 1 and steps half a
+    # symbol every 40 windows
+    run = Run(master_config(**{"0xEC": 40 << 16 | 1, "0x14": 100}), reduced=True)
+    rng = np.random.default_rng(4)
+    positions = []
+    for _ in range(300):
+        positions.append(run.model.follower.position)
+        run.step(rng.integers(-300, 300, 4).tolist(), rng.integers(-512, 512, 4).tolist())
+    phi = run.loops["phi"]
+    jumps = [T for T in range(1, 300) if phi[T] != phi[T - 1]]
+    assert len(jumps) >= 3 and all((phi[T] - phi[T - 1]) % (1 << 28) == 1 << 23 for T in jumps)
+    # From the first jump on, phi stays ahead and the follower steps up one code per window
+    first = jumps[0]
+    assert positions[:first + 1] == [0] * (first + 1)
+    assert positions[first + 1:] == list(range(1, 300 - first))

@@ -57,7 +57,7 @@ def test_data_switch_and_rebuild():
             sr = wrap11(value)
             level = 128 * (sr // 128) + 64
             feedback = sum(int(taps[p, k - 1]) * x_hist[-k] for k in range(1, 25))
-            x = sat(value - sr + level - rnd(feedback, 9), 14)
+            x = sat(value - sr + level - rnd(feedback, 11), 14)
             got = [int(streams[k][n + 9, p]) for k in ("e", "v", "x", "soft", "dec")]
             assert got == [sr - level, value - sr + level, x, sr, level // 64], (p, n)
             assert streams["qualify"][n + 9, p] == int(n >= start + 24), (p, n)

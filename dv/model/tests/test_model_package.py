@@ -5,6 +5,7 @@ import pytest
 
 from lormodel import lms, model
 from lormodel.slots import FFE_MAIN, FFE_PRECURSOR, Sizes
+from lormodel.slicer import DFE_FRACTION, REBUILD_SHIFT
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "lor_pkg.sv"
 
@@ -12,13 +13,13 @@ PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "lor_pkg.sv"
 EXPECTED = {
     "FfeTaps": 16, "DfeTaps": 24, "NumPairs": 4, "SlotsPerSym": 3, "SymsPerRound": 4,
     "AdcW": 11, "TxW": 10, "GuardW": lms.GUARD, "EcHeadW": 18, "EcTailW": 12, "NextW": 14,
-    "FfeW": 14, "DfeW": 12, "EstFracW": 15, "EcTailShift": model.TAIL_SHIFT,
+    "FfeW": 14, "DfeW": 12 + DFE_FRACTION, "DfeFracW": DFE_FRACTION, "EstFracW": 15, "EcTailShift": model.TAIL_SHIFT,
     "NextShift": model.NEXT_SHIFT, "EstW": model.EST_W, "ResidDropW": 11, "GainW": 16,
     "GainFracW": 8, "GainAccW": 24, "GainShift": model.INPUT_SHIFT, "FfeInW": model.INPUT_W,
     "JuncGainW": 24 - model.GAIN_DROP, "FfeMainTap": FFE_MAIN,
     "FfeMainValue": model.FFE_MAIN_VALUE, "SoftShift": model.SOFT_SHIFT, "SoftW": 14,
-    "ErrW": 14, "DfeSumW": 17, "Pam2Level": 512, "Pam16Step": 64, "ModW": 11,
-    "RebuildShift": 9, "TedW": 28, "TedIntW": 32, "TedFreqShift": 8, "PhaseAccW": 28,
+    "ErrW": 14, "DfeSumW": 17 + DFE_FRACTION, "Pam2Level": 512, "Pam16Step": 64, "ModW": 11,
+    "RebuildShift": REBUILD_SHIFT, "TedW": 28, "TedIntW": 32, "TedFreqShift": 8, "PhaseAccW": 28,
     "PhaseCodeW": 10, "PhaseCodeLsb": 14, "PgaW": 6, "AgcBlockSyms": model.AGC_BLOCK,
     "BlwAccW": 32, "BlwDropW": 4, "ClipCountW": 16, "ClipWindow": model.CLIP_WINDOW,
     "ClipHoldW": 8, "MseAccW": 40, "MuW": 5, "LeakW": 5, "SkewMax": 12, "SkewW": 4,

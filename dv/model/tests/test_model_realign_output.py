@@ -1,10 +1,15 @@
 import numpy as np
 import pytest
 
-from master_drive import Steered, master_config
-from model_drive import freeze_all
+from master_drive import Steered, idle_groups, main_tap_model, master_config
 
-FFE_MAIN = 4
+MAIN_TAPS = (4, 6)
+
+
+@pytest.fixture(scope="module", params=MAIN_TAPS)
+def main_tap(request, tmp_path_factory):
+    """FFE main tap M and the model built with it."""
+    return request.param, main_tap_model(request.param, tmp_path_factory.getbasetemp())
 
 
 def rnd(v, s):
@@ -15,23 +20,27 @@ def sat(v, w):
     return int(min(max(v, -(1 << (w - 1))), (1 << (w - 1)) - 1))
 
 
-def steered_run(skew=(0, 0, 0, 0), pair_map=(0, 1, 2, 3), polarity=(0, 0, 0, 0), **writes):
+def steered_run(skew=(0, 0, 0, 0), pair_map=(0, 1, 2, 3), polarity=(0, 0, 0, 0), main_tap=None,
+                **writes):
+    main, model_class = main_tap or (4, None)
     cfg = master_config(**writes)
-    freeze_all(cfg)
+    idle_groups(cfg)
     cfg.write(0x60, sum(d << 4 * p for p, d in enumerate(skew)))
     cfg.write(0x64, sum(p << 2 * i for i, p in enumerate(pair_map))
               | sum(b << 8 + i for i, b in enumerate(polarity)))
-    steered = Steered(cfg)
+    steered = Steered(cfg, model_class=model_class)
+    steered.main = main
     rng = np.random.default_rng(23)
     ffe = rng.integers(-(1 << 19), 1 << 19, (4, 16))
-    ffe[:, FFE_MAIN] = 4096 << 8
+    ffe[:, main] = 4096 << 8
     steered.model.set_coefficients(ffe=ffe, dfe=rng.integers(-(1 << 15), 1 << 15, (4, 24)))
     return steered
 
 
 @pytest.mark.parametrize("forward", [False, True])
-def test_ffe_line_closes_the_gap_behind_the_main_tap(forward):
-    steered = steered_run()
+def test_ffe_line_closes_the_gap_behind_the_main_tap(forward, main_tap):
+    steered = steered_run(main_tap=main_tap)
+    M = steered.main
     if forward:
         steered.walk_to_code(1023, True)
     else:
@@ -45,7 +54,7 @@ def test_ffe_line_closes_the_gap_behind_the_main_tap(forward):
 
     def entry(n, k):
         m = n - k
-        if forward or n < S + 4 or m >= S:
+        if forward or n < S + M or m >= S:
             return int(xf[m, p]) if m >= 0 else 0
         return 0 if m == S - 1 else int(xf[m + 1, p])
 
@@ -89,7 +98,8 @@ def seen_streams(steered):
 
 
 def check_streams(steered, skew, pair_map, polarity, events):
-    gaps = {e.window + 8: e.forward for e in events}
+    # Index n_w = S + M repeats or skips a symbol
+    gaps = {e.shift_window + steered.main: e.forward for e in events}
     expected = lane_streams(steered, skew, pair_map, polarity, gaps)
     seen = seen_streams(steered)
     for lane in range(4):
@@ -104,8 +114,9 @@ PAIR_MAP = (2, 0, 3, 1)
 POLARITY = (1, 0, 0, 1)
 
 
-def test_backward_realignment_adds_a_placeholder_and_a_second_read():
-    steered = steered_run(SKEW, PAIR_MAP, POLARITY)
+def test_backward_realignment_adds_a_placeholder_and_a_second_read(main_tap):
+    steered = steered_run(SKEW, PAIR_MAP, POLARITY, main_tap)
+    M = steered.main
     steered.hold(40)
     event = steered.cross(False)
     steered.hold(60)
@@ -114,8 +125,9 @@ def test_backward_realignment_adds_a_placeholder_and_a_second_read():
     counts = [len(out.rx_symbols) for out in steered.run.out]
     first = 11 + max(SKEW)
     assert counts[:first] == [0] * first
-    assert [T for T in range(first, len(counts)) if counts[T] != 1] == [S + 14]
-    out = steered.run.out[S + 14]
+    # Index n_w is held in window S + 9 + M and written at the edge that ends it
+    assert [T for T in range(first, len(counts)) if counts[T] != 1] == [S + 10 + M]
+    out = steered.run.out[S + 10 + M]
     assert out.rx_valid and out.rx_second_valid
     # The slot-0 read keeps its latency n + 11 + d_p for the new index and after
     soft = steered.run.stream("soft", 9)
@@ -129,11 +141,12 @@ def test_backward_realignment_adds_a_placeholder_and_a_second_read():
     for lane, p in enumerate(PAIR_MAP):
         erased = [(T, slot) for T, out in enumerate(steered.run.out)
                   for slot, symbol in enumerate(out.rx_symbols) if symbol[2][lane]]
-        assert erased == [(S + 14, 1)] if SKEW[p] == 0 else [(S + 14 + SKEW[p], 0)], lane
+        assert erased == [(S + 10 + M, 1)] if SKEW[p] == 0 else [(S + 10 + M + SKEW[p], 0)], lane
 
 
-def test_forward_realignment_leaves_a_bubble():
-    steered = steered_run(SKEW, PAIR_MAP, POLARITY)
+def test_forward_realignment_leaves_a_bubble(main_tap):
+    steered = steered_run(SKEW, PAIR_MAP, POLARITY, main_tap)
+    M = steered.main
     steered.walk_to_code(1023, True)
     event = steered.cross(True)
     steered.hold(60)
@@ -141,9 +154,9 @@ def test_forward_realignment_leaves_a_bubble():
     S = event.shift_window
     counts = [len(out.rx_symbols) for out in steered.run.out]
     first = 11 + max(SKEW)
-    assert [T for T in range(first, len(counts)) if counts[T] != 1] == [S + 15]
-    bubble = steered.run.out[S + 15]
-    before = steered.run.out[S + 14]
+    assert [T for T in range(first, len(counts)) if counts[T] != 1] == [S + 11 + M]
+    bubble = steered.run.out[S + 11 + M]
+    before = steered.run.out[S + 10 + M]
     assert not bubble.rx_valid and not bubble.rx_second_valid
     assert (bubble.rx_soft, bubble.rx_dec) == (before.rx_soft, before.rx_dec)
 
@@ -172,10 +185,9 @@ def test_two_backward_realignments_never_overflow():
 def test_maximum_skew_swapped_pairs_through_data_and_a_realignment():
     skew, pair_map, polarity = (0, 0, 12, 0), (2, 3, 0, 1), (0, 1, 0, 0)
     steered = steered_run(skew, pair_map, polarity, **{"0x4C": 1000, "0x1C": 10})
-    steered.hold(20)
-    steered.step(steered.model.follower.position, data_start=1)
+    announce = steered.announce()
     steered.hold(40)
-    assert steered.run.loops["state"][-1] == 7
+    assert steered.run.loops["state"][-1] == 7 and steered.run.loops["state"][announce - 31] == 6
     event = steered.cross(False)
     steered.hold(60)
     check_streams(steered, skew, pair_map, polarity, [event])

@@ -13,9 +13,11 @@ def test_residual():
     (600, 0, (88, 512, 512, 600, 8, 1)),
     (0, 0, (-512, 512, 512, 0, 8, 1)),
     (-1, 0, (511, -512, -512, -1, -8, -1)),
-    (100, 300, (312, -512, -512, -200, -8, -1)),
-    (8191, -49152, (8191, 512, 512, 8191, 8, 1)),
-    (-8192, 40000, (-8192, -512, -512, -8192, -8, -1)),
+    (100, 1200, (312, -512, -512, -200, -8, -1)),
+    (100, 1202, (311, -512, -512, -201, -8, -1)),
+    (100, 1201, (312, -512, -512, -200, -8, -1)),
+    (8191, -196608, (8191, 512, 512, 8191, 8, 1)),
+    (-8192, 160000, (-8192, -512, -512, -8192, -8, -1)),
 ])
 def test_training(s, feedback, expected):
     assert slice_training(s, feedback) == expected
@@ -38,11 +40,12 @@ def test_data_reduction(s, sr, level):
 
 
 def test_data_rebuild_rounds_and_saturates():
-    # v = 64, sum = 1000 -> rnd(1000, 9) = 2
-    assert slice_data(0, 1000)[2] == 62
-    assert slice_data(0, -255)[2] == 64
-    assert slice_data(0, -257)[2] == 65
-    assert slice_data(0, -(1 << 24))[2] == 8191
+    # v = 64, sum = 4000 -> rnd(4000, 11) = 2
+    assert slice_data(0, 4000)[2] == 62
+    assert slice_data(0, -1023)[2] == 64
+    assert slice_data(0, -1024)[2] == 64
+    assert slice_data(0, -1025)[2] == 65
+    assert slice_data(0, -(1 << 26))[2] == 8191
 
 
 def _training_run(count, dfe):
@@ -80,7 +83,7 @@ def test_training_with_dfe():
             continue
         assert np.all(mode == 1)
         # the slicer runs on indices before 0 too, where s is still 0
-        z = (s[n] if n >= 0 else 0) - (taps * history).sum(axis=1)
+        z = (s[n] if n >= 0 else 0) - (((taps * history).sum(axis=1) + 2) >> 2)
         a = np.where(z >= 0, 1, -1)
         assert np.array_equal(streams["a"][T], a)
         assert np.array_equal(streams["e"][T], np.clip(z - 512 * a, -8192, 8191))
