@@ -371,8 +371,8 @@ class FloatModel:
                 self.hold_count = 0
             else:
                 self.hold_count = min(self.hold_count + 1, 0xFFFF)
-            if mse[r] < 2.0 ** cfg.ted_hold_level:
-                self.ted_released = True
+        if loop_on and mse[r] < 2.0 ** cfg.ted_hold_level:
+            self.ted_released = True
 
         if AGC <= self.state <= DATA and n >= 0:
             decay = 1.0 - 2.0 ** -cfg.mse_shift

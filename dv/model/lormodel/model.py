@@ -631,8 +631,9 @@ class RefModel:
                 self.hold_count = 0
             else:
                 self.hold_count = min(self.hold_count + 1, TIMER_MAX)
-            if mse_r < 1 << cfg.ted_hold_level:
-                self.ted_released = True
+        # Release is tested in every enabled window, held or not
+        if self._loop_on(cfg.start_ted) and self.status["mse"][r] < 1 << cfg.ted_hold_level:
+            self.ted_released = True
 
         # Monitor, skipping the errors that a realignment keeps from the loops
         if AGC <= self.state <= DATA and n >= 0 and not self.realign_block:
