@@ -24,14 +24,15 @@ module lor_lms_dfe_lane
     output logic wen_o
 );
 
-  // Two bits over the error hold -(-8192) plus the largest useful bias
-  localparam int unsigned ProdW = ErrW + 2;
+  // The regressor is 4 a, because the taps carry two fraction bits. Two bits
+  // over the scaled error hold -(-8192) plus the largest useful bias.
+  localparam int unsigned ProdW = ErrW + DfeFracW + 2;
 
-  // Error times decision
+  // Error times regressor
   logic signed [ProdW-1:0] err_ext;
   logic [ProdW-1:0] term;
 
-  assign err_ext = ProdW'($signed(err_i));
+  assign err_ext = ProdW'($signed(err_i)) <<< DfeFracW;
   assign term = sign_i ? -err_ext : err_ext;
 
   // Stage 1 registers

@@ -73,7 +73,7 @@ package lor_pkg;
   localparam int unsigned EcTailW = 12;
   localparam int unsigned NextW = 14;
   localparam int unsigned FfeW = 14;
-  localparam int unsigned DfeW = 12;
+  localparam int unsigned DfeW = 14;
   localparam int unsigned EcHeadRegW = EcHeadW + GuardW;
   localparam int unsigned EcTailRegW = EcTailW + GuardW;
   localparam int unsigned NextRegW = NextW + GuardW;
@@ -112,11 +112,13 @@ package lor_pkg;
   localparam int unsigned SoftW = 14;
   localparam int unsigned ErrW = 14;
   localparam int unsigned DecW = 5;
-  localparam int unsigned DfeSumW = 17;
+  // DFE taps carry two fraction bits of the soft unit
+  localparam int unsigned DfeFracW = 2;
+  localparam int unsigned DfeSumW = 19;
   localparam int signed Pam2Level = 512;
   localparam int unsigned Pam16Step = 64;
   localparam int unsigned ModW = 11;
-  localparam int unsigned RebuildShift = 9;
+  localparam int unsigned RebuildShift = 11;
 
   // Timing loop
   localparam int unsigned TedW = 28;

@@ -1,11 +1,11 @@
 // Slicer, DFE and symbol rebuild of one pair
 //
-// In training we slice PAM-2 against s - P. The part of P from taps 2 to 24
-// (Q) is summed in the window before the slice, and tap 1 is resolved by
-// picking Q + b_1 or Q - b_1 with the previous decision. In data mode the soft
-// value is reduced modulo 2048 and sliced to PAM-16, and the channel-input
-// symbol is rebuilt from the frozen taps. All results of index n are loaded
-// at the edge that ends window n + 8.
+// In training we slice PAM-2 against s - rnd(P, 2), with P in quarter soft
+// units. The part of P from taps 2 to 24 (Q) is summed in the window before
+// the slice, and tap 1 is resolved by picking Q + b_1 or Q - b_1 with the
+// previous decision. In data mode the soft value is reduced modulo 2048 and
+// sliced to PAM-16, and the channel-input symbol is rebuilt from the frozen
+// taps. All results of index n are loaded at the edge that ends window n + 8.
 module lor_slc_pair
   import lor_pkg::*;
 (
@@ -24,8 +24,9 @@ module lor_slc_pair
     output logic [DfeTaps-1:0] slc_lms_dec_hist_s9_o
 );
 
-  localparam int unsigned RebuildSumW = 30;
-  localparam int unsigned LookRows = 2 * (DfeTaps - 1);
+  localparam int unsigned RebuildSumW = 32;
+  localparam int unsigned LookRows = 2 * (DfeTaps - 1) + 1;
+  localparam int unsigned ZW = DfeSumW - DfeFracW;
   localparam int unsigned RebuildW = RebuildSumW - RebuildShift;
   localparam int unsigned RebuildDiffW = RebuildW + 1;
   localparam int signed Pam2Dec = Pam2Level / Pam16Step;
@@ -66,7 +67,8 @@ module lor_slc_pair
 
   // Taps 2 to 24 against a(n-2) .. a(n-24), one cycle ahead of the slice.
   // A negated tap is its complement plus one, and the ones enter as rows of
-  // their own.
+  // their own. The last row is the rounding half of rnd(P, 2), which both
+  // candidates share.
   logic [LookRows-1:0][DfeSumW-1:0] look_rows;
   logic [DfeSumW-1:0] look_sum;
   logic [DfeSumW-1:0] look_carry;
@@ -79,6 +81,7 @@ module lor_slc_pair
       look_rows[2*(k-2)]   = DfeSumW'(signed'(dfe_slc_tap_i[k-1])) ^ {DfeSumW{sign_hist_q[k-2]}};
       look_rows[2*(k-2)+1] = DfeSumW'(sign_hist_q[k-2]);
     end
+    look_rows[LookRows-1] = DfeSumW'(1) << (DfeFracW - 1);
   end
 
   lor_ffe_csa #(
@@ -103,16 +106,19 @@ module lor_slc_pair
     end
   end
 
-  // Both candidates of P, held through the slicing window
+  // Both candidates of rnd(P, 2), held through the slicing window
   logic [DfeSumW-1:0] plus_sum;
   logic [DfeSumW-1:0] plus_carry;
   logic [DfeSumW-1:0] minus_sum;
-  // Bit 0 of a carry row is always clear and is replaced below
+  // Bit 0 of a carry row is always clear and is replaced below, and the
+  // rounding drops the two low bits of each total
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DfeSumW-1:0] minus_carry;
+  logic [DfeSumW-1:0] plus_total;
+  logic [DfeSumW-1:0] minus_total;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [DfeSumW-1:0] dfe_plus_q;
-  logic signed [DfeSumW-1:0] dfe_minus_q;
+  logic signed [ZW-1:0] dfe_plus_q;
+  logic signed [ZW-1:0] dfe_minus_q;
 
   lor_ffe_csa #(
       .Rows (3),
@@ -133,27 +139,30 @@ module lor_slc_pair
   );
 
   // The plus one of the negated tap goes into the free carry bit
+  assign plus_total  = plus_sum + plus_carry;
+  assign minus_total = minus_sum + {minus_carry[DfeSumW-1:1], 1'b1};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dfe_plus_q  <= '0;
       dfe_minus_q <= '0;
     end else if (tb_win_edge_i) begin
-      dfe_plus_q  <= plus_sum + plus_carry;
-      dfe_minus_q <= minus_sum + {minus_carry[DfeSumW-1:1], 1'b1};
+      dfe_plus_q  <= plus_total[DfeSumW-1:DfeFracW];
+      dfe_minus_q <= minus_total[DfeSumW-1:DfeFracW];
     end
   end
 
   // Training slice
-  logic signed [DfeSumW-1:0] soft_ext;
-  logic signed [DfeSumW-1:0] z_plus_q;
-  logic signed [DfeSumW-1:0] z_minus_q;
-  logic signed [DfeSumW-1:0] z;
-  logic signed [DfeSumW:0] train_err;
+  logic signed [ZW-1:0] soft_ext;
+  logic signed [ZW-1:0] z_plus_q;
+  logic signed [ZW-1:0] z_minus_q;
+  logic signed [ZW-1:0] z;
+  logic signed [ZW:0] train_err;
   logic train_sign_q;
   logic [SoftW-1:0] train_soft_q;
   logic [ErrW-1:0] train_err_q;
 
-  assign soft_ext = DfeSumW'(signed'(ffe_slc_soft_s8_i));
+  assign soft_ext = ZW'(signed'(ffe_slc_soft_s8_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,8 +175,8 @@ module lor_slc_pair
   end
 
   assign z = sign_hist_q[0] ? z_minus_q : z_plus_q;
-  assign train_err = z[DfeSumW-1] ? (DfeSumW + 1)'(z) + (DfeSumW + 1)'(Pam2Level) :
-      (DfeSumW + 1)'(z) - (DfeSumW + 1)'(Pam2Level);
+  assign train_err = z[ZW-1] ? (ZW + 1)'(z) + (ZW + 1)'(Pam2Level) :
+      (ZW + 1)'(z) - (ZW + 1)'(Pam2Level);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,7 +184,7 @@ module lor_slc_pair
       train_soft_q <= '0;
       train_err_q  <= '0;
     end else if (tb_slot_i == SlotW'(1)) begin
-      train_sign_q <= z[DfeSumW-1];
+      train_sign_q <= z[ZW-1];
       train_soft_q <= sat_soft(32'(z));
       train_err_q  <= sat_soft(32'(train_err));
     end
@@ -197,7 +206,7 @@ module lor_slc_pair
     end
   end
 
-  // Rebuild, x = sat(v - rnd(sum b_k x(n-k), 9), 14)
+  // Rebuild, x = sat(v - rnd(sum b_k x(n-k), 11), 14)
   logic [RebuildW-1:0] rebuild_sum;
   logic signed [RebuildDiffW-1:0] rebuild_diff;
   logic [SoftW-1:0] rebuilt;

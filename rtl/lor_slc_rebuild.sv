@@ -8,7 +8,7 @@
 module lor_slc_rebuild
   import lor_pkg::*;
 #(
-    parameter int unsigned SumW = 30
+    parameter int unsigned SumW = 32
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -76,7 +76,7 @@ module lor_slc_rebuild
 
   assign first_slot = tb_slot_i == SlotW'(1);
 
-  // Close with tap 1 and the rounding half, keep rnd(R, 9)
+  // Close with tap 1 and the rounding half, keep rnd(R, 11)
   logic [CloseRows-1:0][SumW-1:0] close_rows;
   logic [SumW-1:0] close_sum;
   logic [SumW-1:0] close_carry;

@@ -17,8 +17,10 @@ TX_W = 10
 FFE_IN_W = 13
 COEF_W = 26
 GUARD = 8
+# DFE taps carry two fraction bits, and their regressor is 4 a
+DFE_FRACTION = 2
 REG_WIDTH = {"ec_head": 18 + GUARD, "ec_tail": 12 + GUARD, "next": 14 + GUARD,
-             "ffe": 14 + GUARD, "dfe": 12 + GUARD}
+             "ffe": 14 + GUARD, "dfe": 12 + DFE_FRACTION + GUARD}
 GROUPS = ("ec_head", "ec_tail", "next", "ffe", "dfe")
 
 # Echo and NEXT sizes of the two builds
@@ -60,7 +62,7 @@ def leak(coef, shift):
 
 
 def update(group, coef, err, regressor, mu, lam):
-    """New register of one tap. regressor is t, xf or the decision +1/-1."""
+    """New register of one tap. regressor is t, xf or 4 a for the DFE."""
     step = rnd(err * regressor, mu)
     if group == "ffe":
         step = -step

@@ -199,7 +199,7 @@ class Bench:
         if tap.kind == "ffe":
             return to_signed(self.ffe_line[tap.source_pair][tap.age], m.FFE_IN_W)
         if tap.kind == "dfe":
-            return -1 if self.dec_hist[tap.source_pair][tap.age] else 1
+            return (-1 if self.dec_hist[tap.source_pair][tap.age] else 1) << m.DFE_FRACTION
         return to_signed(self.tx_line[tap.source_pair][tap.age], m.TX_W)
 
     # Model of one read
@@ -229,6 +229,7 @@ class Bench:
         width = m.REG_WIDTH[tap.group]
         if mu > 0 and product % (1 << mu) == 1 << (mu - 1):
             self.stats["half_pos" if product > 0 else "half_neg"] += 1
+            self.stats[f"half_{tap.group}"] += 1
         if lam > 0 and coef < 0 and coef % (1 << lam):
             self.stats["leak_neg_inexact"] += 1
         if lam > 0 and coef > 0 and coef >> lam:
@@ -236,9 +237,9 @@ class Bench:
         step = m.rnd(product, mu)
         raw = coef + (-step if tap.group == "ffe" else step) - m.leak(coef, lam)
         if raw > (1 << (width - 1)) - 1:
-            self.stats[f"sat_hi_{width}"] += 1
+            self.stats[f"sat_hi_{tap.group}"] += 1
         if raw < -(1 << (width - 1)):
-            self.stats[f"sat_lo_{width}"] += 1
+            self.stats[f"sat_lo_{tap.group}"] += 1
         return True, m.update(tap.group, coef, err, x, mu, lam)
 
     def drive_coefs(self, round_pos):
@@ -434,8 +435,8 @@ class Bench:
 async def random_updates(dut):
     bench = Bench(dut, Scenario(), seed=1)
     await bench.run()
-    bench.require("half_pos", "half_neg", "leak_neg_inexact", "leak_pos", "skip_disabled",
-                  "skip_qualify", "fixed")
+    bench.require("half_pos", "half_neg", "half_dfe", "leak_neg_inexact", "leak_pos",
+                  "skip_disabled", "skip_qualify", "fixed")
 
 
 class Extremes(Scenario):
@@ -471,7 +472,7 @@ class Extremes(Scenario):
 async def saturation_and_halves(dut):
     bench = Bench(dut, Extremes(), seed=2)
     await bench.run()
-    sat = [f"sat_{side}_{w}" for side in ("hi", "lo") for w in sorted(set(m.REG_WIDTH.values()))]
+    sat = [f"sat_{side}_{group}" for side in ("hi", "lo") for group in m.GROUPS]
     bench.require("half_pos", "half_neg", *sat)
 
 

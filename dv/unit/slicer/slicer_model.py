@@ -9,7 +9,11 @@ NUM_PAIRS = 4
 DFE_TAPS = 24
 DFE_LANES = 8
 GUARD = 8
-DFE_REG_W = 20
+# Stated taps in quarter soft units
+DFE_W = 14
+DFE_FRACTION = 2
+DFE_REG_W = DFE_W + GUARD
+REBUILD_SHIFT = 9 + DFE_FRACTION
 COEF_W = 26
 SOFT_W = 14
 LAT_ERR = 9
@@ -75,6 +79,7 @@ class SlicerModel:
         self.x_hist = [deque([0] * DFE_TAPS, maxlen=DFE_TAPS) for _ in range(NUM_PAIRS)]
         self.switch_index = None
         self.last_skews = [0] * NUM_PAIRS
+        self.stats = dict(sum_low=0, sum_high=0, tie=0, rounding_decides=0)
 
     def mode(self, window, state, pair):
         """Mode and switch-window flag for the index sliced in `window`."""
@@ -87,6 +92,16 @@ class SlicerModel:
                 return DATA_MODE, n <= n_p + SWITCH_WINDOW - 1
             return TRAINING, False
         return RESIDUAL, False
+
+    def count_sum(self, s, dfe):
+        """Coverage of the training sum: its range, ties and fraction bits."""
+        extreme = DFE_TAPS << (DFE_W - 1)
+        self.stats["sum_low"] += dfe == -extreme
+        self.stats["sum_high"] += dfe == extreme
+        self.stats["tie"] += dfe % (1 << DFE_FRACTION) == 1 << (DFE_FRACTION - 1)
+        # A floored sum would have given the other decision
+        floored = s - (dfe >> DFE_FRACTION) >= 0
+        self.stats["rounding_decides"] += floored != (s - rnd(dfe, DFE_FRACTION) >= 0)
 
     def slice(self, window, state, soft, taps, skews, threshold):
         """Results of index window - 8, given the inputs held in `window` and
@@ -109,7 +124,8 @@ class SlicerModel:
             out = dict(sign=0, erasure=0, valid=int(n >= 0))
             if mode == TRAINING:
                 dfe = sum(b[k] * self.a_hist[p][k] for k in range(DFE_TAPS))
-                z = s - dfe
+                z = s - rnd(dfe, DFE_FRACTION)
+                self.count_sum(s, dfe)
                 a = 1 if z >= 0 else -1
                 out.update(soft=sat(z, SOFT_W), unreduced=512 * a, rebuilt=512 * a,
                            err=sat(z - 512 * a, SOFT_W), dec=8 * a, sign=int(a < 0))
@@ -119,7 +135,7 @@ class SlicerModel:
                 d = 128 * (sr // 128) + 64
                 v = s - sr + d
                 feedback = sum(b[k] * self.x_hist[p][k] for k in range(DFE_TAPS))
-                out.update(soft=sr, unreduced=v, rebuilt=sat(v - rnd(feedback, 9), SOFT_W),
+                out.update(soft=sr, unreduced=v, rebuilt=sat(v - rnd(feedback, REBUILD_SHIFT), SOFT_W),
                            err=sr - d, dec=d // 64)
             else:
                 out.update(soft=s, unreduced=0, rebuilt=0, err=s, dec=0)

@@ -7,9 +7,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from slicer_model import (AGC, ANNOUNCE_LEAD, COEF_W, DATA, DATA_MODE, DFE, DFE_LANES, DFE_TAPS,
-                          ECHO, EXPORT, FFE, IDLE, LAT_OUT, NEXT, NUM_PAIRS, QUIET, REFRESH,
-                          SKEW_MAX, SOFT_W, TRAINING, DfeTaps, SlicerModel, realign_blocked,
-                          rnd, sat, to_signed)
+                          DFE_FRACTION, DFE_W, ECHO, EXPORT, FFE, IDLE, LAT_OUT, NEXT, NUM_PAIRS, QUIET,
+                          REBUILD_SHIFT, REFRESH, SKEW_MAX, SOFT_W, TRAINING, DfeTaps,
+                          SlicerModel, realign_blocked, rnd, sat, to_signed)
 
 FIELDS = [("soft", "out_soft_o", SOFT_W), ("unreduced", "out_unreduced_o", SOFT_W),
           ("rebuilt", "out_rebuilt_o", SOFT_W), ("err", "out_err_o", SOFT_W),
@@ -34,12 +34,22 @@ class Scenario:
         self.realignments = set()
 
     def preload(self, rng, first_window, tap_range):
-        """Write every DFE tap once through the update port, in four windows."""
+        """Write every DFE tap once through the update port, in four windows.
+
+        The range of each pair is in soft units, and the stated taps carry
+        DFE_FRACTION more bits."""
+        def draw(lane):
+            top = tap_range[lane // 2] << DFE_FRACTION
+            return rng.randrange(-top, top)
+        self.load(rng, first_window, draw)
+
+    def load(self, rng, first_window, stated_of_lane, lanes=range(DFE_LANES)):
+        """Write every tap of the lanes once with the stated value the lane's
+        function gives and random guard bits."""
         for w in range(first_window, first_window + 4):
             for slot in range(3):
-                self.writes[(w, slot)] = {
-                    lane: rng.randrange(-tap_range[lane // 2], tap_range[lane // 2]) << 8
-                    | rng.randrange(256) for lane in range(DFE_LANES)}
+                self.writes[(w, slot)] = {lane: stated_of_lane(lane) << 8 | rng.randrange(256)
+                                          for lane in lanes}
 
     def first_data_window(self):
         return self.state.index(DATA)
@@ -250,6 +260,51 @@ async def dfe_training(dut):
     bench.finish({(TRAINING, 1, 0): 4 * 380})
 
 
+@cocotb.test()
+async def dfe_sum_extremes(dut):
+    """Training with the DFE sum at both ends of its range and with taps below one soft unit.
+
+    Pair 0 holds every tap at the most negative stated value, so with all
+    decisions +1 the sum sits at -24 * 8192. Pair 1 first decides -1 on
+    negative input with zero taps and then gets the same taps, which holds the
+    sum at +24 * 8192. Pair 2 has tap 1 at half a soft unit, small fractions
+    elsewhere and input near zero, where the rounding of the sum decides.
+    Pair 3 has random full-range taps."""
+    rng = random.Random(29)
+    states = states_from([(IDLE, 8), (FFE, 40), (DFE, 160)])
+    sc = Scenario(states)
+    low = -(1 << (DFE_W - 1))
+
+    def first_load(lane):
+        if lane < 2:
+            return low
+        if lane < 4:
+            return 0
+        if lane < 6:
+            return rng.randrange(-3, 4)
+        return rng.randrange(low, -low)
+
+    sc.load(rng, 0, first_load)
+    first = next(w for w in range(4) if DfeTaps.lane_tap(4, (w - 1) % 4, 0) == (2, 0))
+    sc.writes[(first, 0)][4] = 2 << 8 | rng.randrange(256)
+    sc.load(rng, 60, lambda lane: low, lanes=(2, 3))
+    for w in range(len(states)):
+        sc.soft[w][0] = rng.randrange(-8192, 8192)
+        sc.soft[w][1] = rng.randrange(-8192, 0) if w < 60 else rng.randrange(-8192, 8192)
+        sc.soft[w][2] = rng.randrange(-3, 3)
+        sc.soft[w][3] = rng.choice((rng.randrange(-8192, 8192), rng.choice((-8192, 8191))))
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 1, 0): 4 * 150})
+    stats = bench.model.stats
+    dut._log.info(f"training sum coverage {stats}")
+    assert stats["sum_low"] >= 100, f"only {stats['sum_low']} sums at the bottom of the range"
+    assert stats["sum_high"] >= 100, f"only {stats['sum_high']} sums at the top of the range"
+    assert stats["tie"] >= 50, f"only {stats['tie']} rounding ties"
+    assert stats["rounding_decides"] >= 10, \
+        f"only {stats['rounding_decides']} decisions set by the rounding of the sum"
+
+
 async def switch_case(dut, plan, skews, seed):
     rng = random.Random(seed)
     states = states_from(plan)
@@ -357,7 +412,7 @@ def precoder_channel(sc, rng, taps, first_index):
         sent[p] = {}
         b = taps[p]
         for n in range(-9, sc.windows - 8):
-            tail = rnd(sum(b[k] * history[k] for k in range(DFE_TAPS)), 9)
+            tail = rnd(sum(b[k] * history[k] for k in range(DFE_TAPS)), REBUILD_SHIFT)
             if n >= n_p:
                 level = 64 * (2 * rng.randrange(16) - 15)
                 x = ((level - tail + 1024) & 2047) - 1024
