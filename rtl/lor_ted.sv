@@ -47,8 +47,23 @@ module lor_ted
   localparam int unsigned MseW = 32;
   localparam int unsigned HoldLevelW = 5;
   localparam int unsigned HoldCountW = 16;
-  localparam int unsigned HoldCompareW = MseW + 3;
-  localparam int unsigned HoldStepMargin = 3;
+  // The step level 2^(LEVEL + 1) reaches 2^32 at LEVEL 31, above every MSE
+  localparam int unsigned HoldCompareW = MseW + 1;
+  localparam int unsigned HoldStepMargin = 1;
+  // Detector width for the rounding carry, wide enough for every loop shift
+  localparam int unsigned LoopShiftW = 5;
+  localparam int unsigned RoundW = 1 << LoopShiftW;
+
+  // Carry of rs(value, shift) over the floor shift. It is set when the half
+  // bit is set and the value is positive or has a set bit below the half bit.
+  function automatic logic round_carry(logic signed [RoundW-1:0] value,
+                                       logic [LoopShiftW-1:0] shift);
+    logic [RoundW-1:0] half_mask;
+    if (shift == '0) return 1'b0;
+    half_mask = RoundW'(1) << (shift - 1'b1);
+    return ((value & half_mask) != '0) &&
+        (!value[RoundW-1] || ((value & (half_mask - 1'b1)) != '0));
+  endfunction
 
   logic window_load;
   logic detect_load;
@@ -175,11 +190,41 @@ module lor_ted
   // is left for the loop limit.
   logic signed [TedIntW-1:0] integ_q;
   logic [PhaseAccW-1:0] phase_q;
-  logic signed [PhaseAccW-1:0] freq_step;
   logic signed [TedIntW-1:0] integ_step_q;
   logic [PhaseAccW-1:0] phase_next_q;
 
-  assign freq_step = PhaseAccW'(integ_q >>> TedFreqShift);
+  // Every loop shift rounds halves away from zero. A floor would take half an
+  // LSB from the integrator in every window and walk the phase early for good.
+  // The rounding carry goes in as an adder carry beside the floor shift.
+  logic signed [PhaseAccW-1:0] freq_floor;
+  logic freq_carry;
+  logic signed [PhaseAccW-1:0] freq_step_q;
+
+  assign freq_floor = PhaseAccW'(integ_q >>> TedFreqShift);
+  assign freq_carry = integ_q[TedFreqShift-1] &
+      (!integ_q[TedIntW-1] | (|integ_q[TedFreqShift-2:0]));
+
+  // The integrator holds through the window, so its share of the phase step
+  // is ready after slot 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_step_q <= '0;
+    end else if (detect_load) begin
+      freq_step_q <= freq_floor + PhaseAccW'(freq_carry);
+    end
+  end
+
+  logic signed [RoundW-1:0] ted_wide;
+  logic signed [TedIntW-1:0] integ_floor;
+  logic signed [PhaseAccW-1:0] prop_floor;
+  logic ki_carry;
+  logic kp_carry;
+
+  assign ted_wide = RoundW'(ted_q);
+  assign integ_floor = TedIntW'(ted_q) >>> cfg_i.ted_ki_shift;
+  assign prop_floor = PhaseAccW'(ted_q >>> cfg_i.ted_kp_shift);
+  assign ki_carry = round_carry(ted_wide, cfg_i.ted_ki_shift);
+  assign kp_carry = round_carry(ted_wide, cfg_i.ted_kp_shift);
 
   // The phase wraps modulo 2^28 on purpose. Its top four bits count whole
   // symbols.
@@ -188,8 +233,8 @@ module lor_ted
       integ_step_q <= '0;
       phase_next_q <= '0;
     end else if (step_load) begin
-      integ_step_q <= TedIntW'(ted_q) >>> cfg_i.ted_ki_shift;
-      phase_next_q <= phase_q + PhaseAccW'(ted_q >>> cfg_i.ted_kp_shift) + freq_step;
+      integ_step_q <= integ_floor + TedIntW'(ki_carry);
+      phase_next_q <= phase_q + prop_floor + freq_step_q + PhaseAccW'(kp_carry);
     end
   end
 

@@ -42,6 +42,12 @@ module lor_ted_chk
 
   assign window_load = tb_i.win_edge & tb_i.run;
 
+  // rs(value, shift), halves away from zero
+  function automatic longint round_shift(longint value, int unsigned shift);
+    if (shift == 0) return value;
+    return (value + (longint'(1) <<< (shift - 1)) - (value < 0 ? 1 : 0)) >>> shift;
+  endfunction
+
   // Previous error of every pair, kept apart from the design
   longint err_prev_q[NumPairs];
 
@@ -58,6 +64,7 @@ module lor_ted_chk
   // Expected detector and loop state in plain integer arithmetic. The loop
   // state is a flop of its own, compared with the unit in every cycle.
   longint ted_expected;
+  longint integ_step;
   longint integ_wide;
   longint integ_next;
   longint phase_next;
@@ -74,11 +81,12 @@ module lor_ted_chk
     ref_pair = int'(cfg_i.ref_pair);
     ted_expected = longint'(cfg_i.ted_target) * 128 -
         ($signed(slc_ted_out_s9_i[ref_pair].rebuilt) < 0 ? -512 : 512) * err_prev_q[ref_pair];
-    integ_wide = integ_model_q + (ted_expected >>> cfg_i.ted_ki_shift);
+    integ_step = round_shift(ted_expected, int'(cfg_i.ted_ki_shift));
+    integ_wide = integ_model_q + integ_step;
     integ_next = (integ_wide > smax(TedIntW)) ?
         smax(TedIntW) : (integ_wide < smin(TedIntW)) ? smin(TedIntW) : integ_wide;
-    phase_next = (phase_model_q + (ted_expected >>> cfg_i.ted_kp_shift) +
-        (integ_model_q >>> TedFreqShift)) & ((longint'(1) <<< PhaseAccW) - 1);
+    phase_next = (phase_model_q + round_shift(ted_expected, int'(cfg_i.ted_kp_shift)) +
+                  round_shift(integ_model_q, TedFreqShift)) & ((longint'(1) <<< PhaseAccW) - 1);
     limit = longint'(cfg_i.ted_deadband) + longint'(CrossHysteresis) + 1;
     limit_diff = ((phase_next >>> PhaseCodeLsb) - longint'(follow_pos_q)) &
         ((longint'(1) <<< FollowW) - 1);
@@ -97,7 +105,7 @@ module lor_ted_chk
 
   assign mse_ref = longint'(mon_ted_mse_i[ref_pair]);
   assign held = cfg_i.ted_hold_level != 0 && !hold_release_q;
-  assign hold_below_step = mse_ref < (longint'(1) <<< (cfg_i.ted_hold_level + 3));
+  assign hold_below_step = mse_ref < (longint'(1) <<< (cfg_i.ted_hold_level + 1));
   assign hold_step = window_load && seq_ted_loop_i.ted && held && !hold_below_step &&
       cfg_i.ted_hold_step != 0 && hold_count_q + 1 >= longint'(cfg_i.ted_hold_step);
 
@@ -140,8 +148,7 @@ module lor_ted_chk
   a_loop_steps :
   assert property (@(posedge clk_i) disable iff (checks_off)
       (tb_i.run && tb_i.slot == 2'd2) |->
-      (longint'(integ_step_q) == (ted_expected >>> cfg_i.ted_ki_shift) &&
-      longint'(phase_next_q) == phase_next));
+      (longint'(integ_step_q) == integ_step && longint'(phase_next_q) == phase_next));
 
   a_loop_state :
   assert property (@(posedge clk_i) disable iff (checks_off)

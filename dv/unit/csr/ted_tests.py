@@ -20,9 +20,16 @@ CROSS_HOLD = 18
 LIMIT_MARGIN = CROSS_HYSTERESIS + 1
 DATA_SETTLE = 64
 HALF_SYMBOL = 1 << 23
-HOLD_STEP_MARGIN = 3
+HOLD_STEP_MARGIN = 1
 SEQ_EXPORT = 6
 SLEW_MAX = 255
+
+
+def rs(value, shift):
+    """Shift with halves rounded away from zero."""
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1)) - (value < 0)) >> shift
 
 
 def follow_diff(u, o):
@@ -96,11 +103,11 @@ class TedModel:
         # Loop equations
         integ, phase = self.integ, self.phase
         if enable and qualify[r] and not held:
-            integ = self.integ + (ted >> ki)
+            integ = self.integ + rs(ted, ki)
             if integ > (1 << 31) - 1 or integ < -(1 << 31):
                 self.saturated += 1
             integ = min(max(integ, -(1 << 31)), (1 << 31) - 1)
-            phase = (self.phase + (ted >> kp) + (self.integ >> 8)) % (1 << 28)
+            phase = (self.phase + rs(ted, kp) + rs(self.integ, 8)) % (1 << 28)
             if acquired_now:
                 integ = self.integ
 
@@ -284,7 +291,7 @@ async def target_alone_moves_the_phase(dut):
         await bench.step(drive=drive)
     seen = await bench.step(drive=drive, sample=lambda: (to_signed(int(dut.integ_q.value), 32),
                                                          int(dut.phase_q.value)))
-    # ted = 25600 every window: prop step 1600, integ step 25600 >> 31 = 0
+    # ted = 25600 every window: prop step 1600, integ step rs(25600, 31) = 0
     assert seen == (0, windows * 1600), seen
 
 
@@ -672,14 +679,14 @@ async def restart_loads_the_hold(dut):
 @cocotb.test()
 async def hold_until_trained(dut):
     """The loop stays held while the reference MSE is at or above 2^LEVEL and
-    runs from the window after it falls below. A pair between the release level
-    and eight times it is never stepped."""
+    runs from the window after it falls below. A pair just under twice the
+    release level is never stepped."""
     run = MasterRun(dut)
     run.regs[CTRL] = 1 << 4
     run.regs[LOOP_GAIN] = DRIFT_KP << 16 | 12 << 24
     run.regs[TED_HOLD] = 10 | 3 << 16
     await run.start()
-    mse = [100000, 5000, 100000, 100000]
+    mse = [100000, 2047, 100000, 100000]
     for _ in range(300):
         seen = await run.step(drift=1.0, enable=1, mse=mse)
         assert (seen["u"], seen["integ"]) == (0, 0), seen
@@ -702,7 +709,7 @@ async def hold_steps_half_a_symbol(dut):
     run.regs[TED_HOLD] = 10 | step << 16
     await run.start()
     for _ in range(10):
-        await run.step(enable=0, mse=[1 << 13] * 4)
+        await run.step(enable=0, mse=[1 << 11] * 4)
     start = run.bench.window + 1
     for _ in range(3 * step + 5):
         await run.step(drift=1.0, enable=1)
@@ -713,3 +720,37 @@ async def hold_steps_half_a_symbol(dut):
     for _ in range(step + 5):
         seen = await run.step(drift=1.0, enable=1)
     assert seen["code"] == 512 and run.model.hold_steps == 4
+
+
+@cocotb.test()
+async def hold_level_at_the_top(dut):
+    """With LEVEL 31 the step level 2^32 lies above every MSE, so a held pair
+    at the largest MSE is never stepped and the release needs MSE < 2^31. With
+    LEVEL 30 the same pair is stepped every STEP windows."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = 0
+    run.regs[TED_HOLD] = 31 | 1 << 16
+    await run.start()
+    for _ in range(20):
+        seen = await run.step(enable=1, mse=[(1 << 32) - 1] * 4)
+        assert seen["u"] == 0, seen
+    for _ in range(5):
+        seen = await run.step(enable=1, mse=[1 << 31] * 4)
+        assert seen["u"] == 0, seen
+    assert run.model.hold_steps == 0 and not run.model.released
+    step = 4
+    run.regs[TED_HOLD] = 30 | step << 16
+    start = run.bench.window + 1
+    for _ in range(2 * step + 1):
+        await run.step(enable=1, mse=[(1 << 32) - 1] * 4)
+    jumps = [(s["window"], s["code"]) for prev, s in zip(run.seen, run.seen[1:])
+             if s["code"] != prev["code"]]
+    assert jumps == [(start + step, 512), (start + 2 * step, 0)], jumps
+    run.regs[TED_HOLD] = 31 | 1 << 16
+    held_at = run.seen[-1]["u"]
+    release = run.bench.window + 1
+    await run.step(drift=1.0, enable=1, mse=[(1 << 31) - 1] * 4)
+    for _ in range(4):
+        await run.step(drift=1.0, enable=1, mse=[(1 << 32) - 1] * 4)
+    moved = [s["window"] for s in run.seen if s["window"] > release and s["u"] != held_at]
+    assert run.model.released and moved[0] == release + 2, (moved, release)
