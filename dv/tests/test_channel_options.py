@@ -100,3 +100,86 @@ def test_forced_levels_reach_the_precoder():
     assert np.array_equal(ch.partner.levels[2, first:first + 100], pattern)
     # With zero taps the precoder sends the level itself
     assert np.array_equal(ch.partner.sent[2, first:first + 100], 64 * pattern)
+
+
+def _far_only(ch, start, codes):
+    """Analog words from `start` on, one per code, with our transmitter silent."""
+    ch.our_tx_block(start, len(codes), 0)
+    return np.concatenate([ch.analog(start + number, 1, code) for number, code in enumerate(codes)],
+                          axis=1)
+
+
+def _quiet_channel(master=True, **options):
+    """Partner in training, our echo died away: the ADC sees the far end alone."""
+    ch = Channel(length_m=5, seed=36, reduced=True, noise_db=None, master=master, **options)
+    ch.our_tx_block(0, 200, 1)
+    ch.analog(0, 200, 0)
+    _far_only(ch, 200, [0] * 100)
+    return ch
+
+
+def test_master_near_end_follows_the_phase_code():
+    ch = Channel(length_m=10, seed=37, reduced=True, noise_db=None, master=True)
+    # At code 0 the near end is the slave role's, whose tap 0 is cleared
+    start = plant.near_at(ch.plant, 0.0)
+    assert np.allclose(start[:, :, 1:], ch.plant.near[:, :, 1:], atol=1e-12)
+    assert np.abs(start[:, :, 0]).max() < 1e-3
+    # A whole symbol later every tap holds the response of the next one
+    late = plant.near_at(ch.plant, 1.0)
+    echo = range(4), range(4)
+    assert np.allclose(late[echo][:, :-1], ch.plant.near[echo][:, 1:], atol=1e-12)
+    span = plant.NEXT_TAPS_REDUCED - 1
+    assert np.allclose(late[:, :, :span], ch.plant.near[:, :, 1:span + 1], atol=1e-12)
+
+    words = 400
+    ch.our_tx_block(0, words, 1)
+    ch.analog(0, 300, 0)
+    signal = ch.analog(300, 100, 700)
+    tx = ch._tx[:, ch._pad:ch._pad + words].astype(float)
+    expected_near = np.zeros((4, 100))
+    middle = plant.near_at(ch.plant, 700 / 1024)
+    for victim in range(4):
+        for aggressor in range(4):
+            full = np.convolve(tx[aggressor], middle[victim, aggressor])[:words]
+            expected_near[victim] += full[300:] / 512.0
+    far = ch._far(np.arange(300, 400), 700 / 1024) / 1024.0
+    assert np.allclose(signal, expected_near + far, atol=1e-9)
+    assert np.allclose(ch.echo(350), middle[range(4), range(4)], atol=1e-12)
+
+
+def test_master_wraps_are_not_unwrapped():
+    steady = _quiet_channel()
+    forward = _quiet_channel()
+    backward = _quiet_channel()
+    reference = _far_only(steady, 300, [0] * 60)
+
+    # 1023 -> 0 at word 330 samples words 329 and 330 at nearly the same instant
+    early = _far_only(forward, 300, [1023] * 30 + [0] * 30)
+    assert np.allclose(early[:, :30], reference[:, 1:31], atol=2e-3)
+    assert np.allclose(early[:, 30:], reference[:, 30:], atol=1e-12)
+    assert np.allclose(early[:, 29], early[:, 30], atol=2e-3)
+    # 0 -> 1023 at word 330 leaves one partner symbol unsampled
+    late = _far_only(backward, 300, [0] * 30 + [1023] * 30)
+    assert np.allclose(late[:, :30], reference[:, :30], atol=1e-12)
+    assert np.allclose(late[:, 30:59], reference[:, 31:60], atol=2e-3)
+    assert np.abs(reference[:, 31:60] - reference[:, 30:59]).max() > 0.1
+
+    with pytest.raises(ValueError):
+        Channel(length_m=5, seed=36, reduced=True, master=True, ppm=10.0)
+    with pytest.raises(ValueError):
+        steady.adc(360, [32] * 4, 0)
+
+
+@pytest.mark.parametrize("master", [False, True])
+def test_far_step_delays_the_partner(master):
+    stepped = _quiet_channel(master)
+    delayed = _quiet_channel(master, pair_delay=(0.3, 0.3, 0.3, 0.3))
+    plain = _quiet_channel(master)
+    stepped.far_step(340, 0.3)
+    with pytest.raises(ValueError):
+        stepped.far_step(299, 0.1)
+    codes = [200] * 80
+    words = _far_only(stepped, 300, codes)
+    assert np.array_equal(words[:, :40], _far_only(plain, 300, codes)[:, :40])
+    assert np.allclose(words[:, 40:], _far_only(delayed, 300, codes)[:, 40:], atol=1e-9)
+    assert stepped.cursor_symbol(360, 0) == delayed.cursor_symbol(360, 0)

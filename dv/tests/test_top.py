@@ -68,6 +68,27 @@ def test_link_after_full_startup(case):
     run_top("top_link", "lor_reduced.f", "top_reduced", testcase=case)
 
 
+# The crossing cases steer the loop over a symbol boundary with far-end phase
+# steps, which needs a working link. The short start-ups they use do not give
+# one, so they stay out of the default run and are expected to fail until they
+# are rebuilt on a full start-up.
+CROSSING = pytest.mark.slow, pytest.mark.xfail(
+    reason="no crossing within 8,000 windows: the short start-up leaves no working link",
+    strict=False)
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param("cross_both_ways", marks=CROSSING),
+    pytest.param("two_backward", marks=CROSSING),
+    pytest.param("frozen_round_trip", marks=CROSSING),
+    pytest.param("skewed_swap", marks=CROSSING),
+    "steady_code",
+    pytest.param("path_length", marks=CROSSING),
+])
+def test_master(case):
+    run_top("top_master", "lor_reduced.f", "top_reduced", testcase=case)
+
+
 def test_startup_restart():
     run_top("top_events", "lor_reduced.f", "top_reduced", testcase="startup_restart")
 

@@ -12,6 +12,8 @@ TAIL_FREEZE = 1 << 31
 ECHO_HEAD_TAPS = 8
 VISIBLE = 2
 ROUND = 4
+# 14 stated bits in quarter soft units and 8 guard bits
+DFE_BITS = 22
 
 
 def word_of(value, width):
@@ -116,6 +118,13 @@ class CoefficientWindow(WindowTest):
         await wait_state(env, QUIET)
         quiet_tap = regmap.coef_address("next", 7, 4)
         await self.write_and_read(env, quiet_tap, 0x0000_0321, 0x0000_0321, "NEXT tap in quiet")
+        dfe_tap = regmap.coef_address("dfe", 2, 3)
+        kept = (await self.access(env, False, dfe_tap)).data
+        await self.write_and_read(env, dfe_tap, 0x0010_0000, word_of(0x0010_0000, DFE_BITS),
+                                  "DFE tap above the old 20-bit register")
+        await self.write_and_read(env, dfe_tap, 0x0020_0000, word_of(0x0020_0000, DFE_BITS),
+                                  "DFE tap with its sign bit")
+        await self.write_and_read(env, dfe_tap, kept, kept, "DFE tap restored")
         await env.pins.cycles(3 * 60)
         value = (await self.access(env, False, quiet_tap)).data
         check(value == 0x321, f"NEXT tap changed to 0x{value:08X} in quiet")

@@ -13,6 +13,7 @@ from .pins import BenchError, PinLoop
 from .scoreboard import LorScoreboard
 
 EXPORT_STATE = 6
+MASTER_EXPORT_WINDOWS = 32
 # The datapath leaves soft reset two cycles after the clearing write and
 # strobes in its third cycle, so the first strobe is five cycles after the
 # cycle in which the write completes.
@@ -198,7 +199,11 @@ class LorEnv(uvm_env):
         if window < run.export_seen + run.announce_delay:
             return
         settings = run.model.cfg.settings()
-        run.announce_word = run.source.announce(run.model.export_dfe(), settings.skew, window + 1)
+        earliest = window + 1
+        # The master role takes no data start in the first 32 windows of export
+        if settings.role_master:
+            earliest = max(earliest, run.export_seen + MASTER_EXPORT_WINDOWS)
+        run.announce_word = run.source.announce(run.model.export_dfe(), settings.skew, earliest)
         if run.announce_word <= window:
             raise BenchError(f"announce planned for word {run.announce_word}, already past")
 

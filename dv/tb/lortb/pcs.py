@@ -2,7 +2,8 @@
 
 from pyuvm import uvm_agent, uvm_analysis_port, uvm_driver, uvm_monitor
 
-from .pins import DEC_W, PAIRS, PGA_W, SOFT_W, TX_W, BenchError, WindowRecord, pack, unpack
+from .pins import (DEC_W, PAIRS, PGA_W, SOFT_W, TX_W, BenchError, SecondRecord, WindowRecord, pack,
+                   unpack)
 
 TX_SILENCE = 0
 
@@ -59,7 +60,11 @@ class PcsCtrlDriver(uvm_driver):
 
 
 class PcsRxMonitor(uvm_monitor):
-    """Receive outputs, state and transmit mode, read in slot 0 of every window."""
+    """Receive outputs, state and transmit mode, read in slot 0 of every window.
+
+    Slot 1 may carry a second symbol after a backward realignment, so its
+    receive outputs go to the scoreboard too, and slot 2 must repeat them.
+    """
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
@@ -94,6 +99,17 @@ class PcsRxMonitor(uvm_monitor):
                 rx_dec=unpack(sample.rx_dec, DEC_W, PAIRS, is_signed=True),
                 rx_erasure=unpack(sample.rx_erasure, 1, PAIRS), irq=sample.irq)
             self.ap.write(record)
+            return
+        if timebase.slot == 1:
+            self.ap.write(SecondRecord(
+                window=window, cycle=sample.cycle, rx_valid=sample.rx_valid,
+                rx_soft=unpack(sample.rx_soft, SOFT_W, PAIRS, is_signed=True),
+                rx_dec=unpack(sample.rx_dec, DEC_W, PAIRS, is_signed=True),
+                rx_erasure=unpack(sample.rx_erasure, 1, PAIRS)))
+            if self.held is not None and held[3:] != self.held[3:]:
+                raise BenchError(f"cycle {sample.cycle}: state or transmit mode changed inside "
+                                 f"window {window} (slot 1)")
+            self.held = held
             return
         if sample.rx_valid:
             raise BenchError(f"cycle {sample.cycle}: pcs_rx_valid_o high in slot {timebase.slot} "

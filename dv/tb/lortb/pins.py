@@ -68,6 +68,17 @@ class WindowRecord:
 
 
 @dataclass
+class SecondRecord:
+    """Receive outputs in slot 1, where a second symbol may follow."""
+    window: int
+    cycle: int
+    rx_valid: int
+    rx_soft: list
+    rx_dec: list
+    rx_erasure: list
+
+
+@dataclass
 class ApbRecord:
     """One completed APB transfer."""
     write: bool

@@ -38,7 +38,7 @@ REGISTERS = [
     _group("GROUP_FFE", 0x003C, 0x0300_0C09),
     _group("GROUP_DFE", 0x0040, 0x0300_0100),
     Register("LOOP_START", 0x0044, "RW", 0x0003_0303, 0x000F_0F0F),
-    Register("LOOP_GAIN", 0x0048, "RW", 0x0801_060A, 0x1F1F_1F1F),
+    Register("LOOP_GAIN", 0x0048, "RW", 0x0C03_060A, 0x1F1F_1F1F),
     Register("GAIN_INIT", 0x004C, "RW", 128, 0x0000_FFFF),
     Register("AGC", 0x0050, "RW", 0x0100_0200, 0x07FF_07FF),
     Register("IMPULSE", 0x0054, "RW", 0x0000_0010, 0x3FFF_00FF),
@@ -55,8 +55,8 @@ REGISTERS = [
 ] + [
     Register(f"GAIN_{p}", 0x00A8 + 4 * p, "RO", 128) for p in range(4)
 ] + [
-    Register("TED_CTRL", 0x00C0, "RW", 3, 0x0007_FFFF),
-    Register("TED_ACQUIRE", 0x00C4, "RW", 0, 0x0000_FFFF),
+    Register("TED_CTRL", 0x00C0, "RW", 0x0002_4008, 0x0007_FFFF),
+    Register("TED_ACQUIRE", 0x00C4, "RW", 4096, 0x0000_FFFF),
 ] + [
     Register(f"MSE_THRESH_{phase}", 0x00C8 + 4 * number, "RW", 0, 0xFFFF_FFFF)
     for number, phase in enumerate(("ECHO", "FFE", "NEXT", "DFE", "DATA"))
@@ -66,6 +66,7 @@ REGISTERS = [
     # START is a pulse and reads 0
     Register("DIAG_CTRL", 0x00E4, "RW", 0, 0xFFFF_FF30),
     Register("RESTARTS", 0x00E8, "RO", 0),
+    Register("TED_HOLD", 0x00EC, "RW", 0x2000_000F, 0xFFFF_001F),
 ] + [
     Register(f"SNR_{p}", 0x00F0 + 4 * p, "RO", 0xFFFF) for p in range(4)
 ] + [

@@ -6,10 +6,11 @@ import numpy as np
 from pyuvm import uvm_analysis_port, uvm_component, uvm_subscriber
 
 from . import regmap
-from .pins import BenchError
+from .pins import BenchError, SecondRecord
 
 COMPARED_FIELDS = ("pga", "phase_code", "role_master", "seq_state", "tx_mode", "rx_valid",
                    "rx_soft", "rx_dec", "rx_erasure")
+SECOND_FIELDS = ("rx_valid", "rx_soft", "rx_dec", "rx_erasure")
 IRQ_STATUS = regmap.addr_of("IRQ_STATUS")
 IRQ_ENABLE = regmap.addr_of("IRQ_ENABLE")
 CTRL = regmap.addr_of("CTRL")
@@ -55,6 +56,8 @@ class LorScoreboard(uvm_component):
         self.writes_checked = 0
         self.coef_checked = 0
         self.coef_pending = None
+        self.second_reads = 0
+        self.seconds_compared = 0
         self.window_hooks = []
         self.last_out = None
         self.started = time.monotonic()
@@ -68,6 +71,9 @@ class LorScoreboard(uvm_component):
         self.env.run.afe[window] = (pga, phase_code, role)
 
     def write_window(self, record):
+        if isinstance(record, SecondRecord):
+            self._compare_second(record)
+            return
         run = self.env.run
         window = record.window
         word = run.words.pop(window, None)
@@ -123,6 +129,23 @@ class LorScoreboard(uvm_component):
         self.cov_ap.write((run, record, word, out))
         for hook in list(self.window_hooks):
             hook(run, window, out)
+
+    def _compare_second(self, record):
+        """Slot 1 against the model's second read of the same window."""
+        out = self.last_out
+        window = record.window
+        if out is None or self.env.run.model.window != window + 1:
+            return
+        for name in SECOND_FIELDS:
+            expected = out["rx_second_" + name[3:]]
+            expected = [int(v) for v in expected] if isinstance(expected, (list, tuple)) else int(expected)
+            seen = getattr(record, name)
+            if seen != expected:
+                raise BenchError(f"{self.env.run.source.name}: window {window} slot 1 (cycle "
+                                 f"{record.cycle}) field {name}: expected {expected}, seen {seen}")
+        self.seconds_compared += 1
+        if out["rx_second_valid"]:
+            self.second_reads += 1
 
     @staticmethod
     def _lane_trace(run, window, name, seen, expected):

@@ -10,7 +10,8 @@ each cycle, and all agents work from that time base:
   with the PGA and phase codes that the design held in window `n - 4`.
 * The PCS agent draws our transmit word `n` in the transmit mode held in window
   `n - 1`, drives `pcs_lpi_i` and the data-start pulse with the word they belong
-  to, and reads the receive outputs in slot 0 of every window.
+  to, and reads the receive outputs in slot 0 of every window and again in
+  slot 1, where a second symbol follows a backward realignment.
 * The APB agent is a small cycle-exact driver, because a test must be able to
   finish a write in a chosen slot and start a transfer in the cycle that
   `rst_n` rises. cocotbext-apb queues transfers from its own coroutine and
@@ -28,7 +29,7 @@ The specification leaves a few timings open. The bench uses the readings below.
 
 | Item | Rule |
 | --- | --- |
-| Window outputs | Constant over the three slots, `pcs_rx_valid_o` high in slot 0 only |
+| Window outputs | State and transmit mode constant over the three slots. The receive outputs may change once, in slot 1 with a second read, and slot 2 repeats slot 1 |
 | Outside windows | Idle values in reset and in the cycles before the first strobe |
 | Soft reset entry | Outputs idle from the third cycle after the setting write completes |
 | Soft reset release | First strobe five cycles after the cycle in which the clearing write completes |
@@ -48,7 +49,10 @@ top of the Category 5e link. `pair_delay` delays the far-end signal of each
 pair by a number of symbols, `reflections` places connectors at given
 distances, `quiet()` silences the partner and lets our echo drift over a span
 of words, and `partner.force_levels()` picks the partner's PAM-16 levels.
-`dv/tests/test_channel_options.py` checks each option against a direct
+`master=True` puts us in the master role, where the phase code places every
+word against our own transmit grid and moves echo and NEXT with it, and
+`far_step()` jumps the partner's phase by a fraction of a symbol at a given
+word. `dv/tests/test_channel_options.py` checks each option against a direct
 computation on the plant.
 
 ## Tests
@@ -63,6 +67,12 @@ computation on the plant.
 | `test_quiet_after_drift` | reduced | Quiet with a silent partner while our echo drifts by 3 %, then refresh with the MSE alarm armed at four times the settled MSE. No retrain, restart or alarm | 96 s |
 | `test_modulo_wrap` | reduced | 400 partner symbols of +15 and -15 in data mode, soft values beyond the modulo boundary on every pair | 80 s |
 | `test_link_after_full_startup[...]` (slow) | reduced | The three cases above on 1 m after a start-up of about 72,000 windows, where 99 % of the data decisions (and of the +15 and -15 symbols) must match the partner, every lane must carry the same partner symbol, and the drift must raise the MSE by half and the cancellers bring it back | not run |
+| `test_master[cross_both_ways]` | reduced | Master role on 1 m. Far-end phase steps of at most 0.2 UI drive the loop across the boundary forward and then straight back in data mode. One read lost per forward and one second read and one placeholder per pair per backward realignment, and the second one restores | not measured |
+| `test_master[two_backward]` | reduced | Two backward crossings in a row, the second without restore | not measured |
+| `test_master[frozen_round_trip]` | reduced | Every group stopped by a start state of 15 (FREEZE would hold the crossings too), all coefficients read through the window. A forward crossing moves each echo and NEXT tap to its neighbour (FFE and DFE unchanged) and the crossing straight back returns every coefficient | not measured |
+| `test_master[skewed_swap]` | reduced | One pair 12 symbols ahead of the others (`SKEW` 12 on it, 0 on the rest), `PAIR_MAP` changed in export and again while a backward realignment is on its way out. Each pair's placeholder leaves exactly its depth in symbols after an unskewed pair's | not measured |
+| `test_master[steady_code]` | reduced | Reset slew limit and deadband in data mode. Once `PHASE_ACQUIRED` sets, no reversal of the code in 3,000 windows | not measured |
+| `test_master[path_length]` | reduced | A backward then a forward realignment. The outputs return to one read per window and index `n` leaves in window `n + 11 + d_p` | not measured |
 | `test_startup_restart` | reduced | A failed export check restarts from AGC. `RESTARTS`, the RESTART interrupt, PGA, phase and gain reset values and sampled taps of every block read 0 after the clear round | 56 s |
 | `test_interrupts` | reduced | Every `IRQ_STATUS` source raised and cleared, and a CLIP event in the cycle of its W1C | 12 s |
 | `test_coefficient_window` | reduced | Writes meeting updates, in a clip freeze, to a frozen group and in quiet, refused taps, addresses outside the blocks, every tap read, access phases within 17 and 18 cycles | 57 s |
