@@ -180,10 +180,10 @@ Cases found while building the link and register work
 ------------------------------------------------------
 
 The cases below were found by the target runs, the tests and synthesis while
-the changes of this landing were made. The changes themselves (main tap 4,
-first-precursor timing criterion, step normalization, restart clear through
-the update ports, the coefficient window) have not yet had an independent
-review of the plan.
+the changes were made. The changes themselves (main tap 4, first-precursor
+timing criterion, step normalization, restart clear through the update ports,
+the coefficient window) were later read by the reviewer of the master role
+(below), who found case R3-2 in them and no other fault.
 
 .. list-table::
    :header-rows: 1
@@ -288,8 +288,8 @@ Review of the master role
 
 The Master role section was then given to a reviewer who had no part in it,
 with only the requirements, the specification and the interface document.
-The cases below are the faults that the reviewer showed, with the fix that
-was made.
+The reviewer also read the earlier link changes. The cases below are the
+faults that the reviewer showed, with the fix that was made.
 
 .. list-table::
    :header-rows: 1
