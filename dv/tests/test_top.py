@@ -84,6 +84,7 @@ CROSSING = pytest.mark.slow, pytest.mark.xfail(
     pytest.param("skewed_swap", marks=CROSSING),
     "steady_code",
     pytest.param("path_length", marks=CROSSING),
+    "hold_forward",
 ])
 def test_master(case):
     run_top("top_master", "lor_reduced.f", "top_reduced", testcase=case)

@@ -5,6 +5,8 @@ from lortb import ChannelSource, LorTest, regmap, run_uvm_test
 from top_common import STATE_NAMES, check, program, wait_state
 
 EXPORT, DATA = 6, 7
+# LOOP_START.TED at reset
+LOOP_STATE = 3
 CODES = 1024
 # Past the boundary by this many codes, beyond the hysteresis of 16 plus the deadband
 CROSS_MARGIN = 48
@@ -361,6 +363,51 @@ class PathLength(MasterTest):
                       f"index {index} of pair {pair_map[lane]} holds {expected}")
 
 
+class HoldForward(MasterTest):
+    """A held loop steps phi by half a symbol at a time, and the follower walks it over
+    the boundary forward, without a working link."""
+
+    startup = {"DURATION_AGC": 256, "DURATION_ECHO": 400, "DURATION_FFE": 400,
+               "DURATION_NEXT": 400, "DURATION_DFE": 400}
+    # The reference pair's MSE never gets under 2^1, so the loop stays held for good
+    level = 1
+    # Long enough for the follower to walk the 512 codes of a step before the next one
+    step = 600
+    crossings = 2
+
+    async def body(self):
+        env = self.env
+        first = await self.bring_up(env, {"TED_HOLD": self.step << 16 | self.level},
+                                    state=LOOP_STATE)
+        # The third and every later odd step put phi half a symbol past a boundary
+        limit = first + (2 * self.crossings + 2) * self.step
+        while sum(event[1] for event in self.watch.events) < self.crossings:
+            check(self.window < limit, f"{len(self.watch.events)} realignments by window "
+                  f"{self.window}, codes {self.watch.code_span(self.window - 8, self.window)}")
+            await self.run_until(env, self.window + 50)
+        await self.settle()
+        last = self.window - 1
+
+        events = self.events_between(first, last)
+        self.results["realignments"] = events
+        check(len(events) >= self.crossings and all(event[1] for event in events),
+              f"realignments {events}, expected forward ones only")
+        check(not any(event[2] for event in events),
+              f"realignments {events}: a forward one after a forward one restores")
+        check(not env.run.model.ted_released, "the timing loop was released")
+        span = self.watch.code_span(first, last)
+        check(len(span) == last - first, f"{len(span)} windows compared in windows {first} "
+              f"to {last - 1}, expected {last - first}")
+
+        # One window without a read for every forward realignment
+        read_windows = {read[0] for read in self.watch.reads if read[1] == 0}
+        for window, _, _, _ in events:
+            missing = [w for w in range(window, window + OUTPUT_DELAY) if w not in read_windows]
+            check(len(missing) == 1, f"realignment held in window {window}: no read in "
+                  f"windows {missing}, expected one bubble")
+        self.check_output_counts(first, last)
+
+
 @cocotb.test()
 async def cross_both_ways(dut):
     await run_uvm_test(CrossBothWays)
@@ -389,3 +436,8 @@ async def steady_code(dut):
 @cocotb.test()
 async def path_length(dut):
     await run_uvm_test(PathLength)
+
+
+@cocotb.test()
+async def hold_forward(dut):
+    await run_uvm_test(HoldForward)
