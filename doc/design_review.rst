@@ -26,7 +26,10 @@ repository yet.
      - The phase code has 10 bits, so a step costs about -25 dB against the
        far end. The master role adds a slew limit and a deadband, holds the
        integrator after acquisition, and the cancellers keep adapting.
-     - Not written yet (master role not built)
+     - Timing unit tests (slew, deadband, acquisition, integrator hold),
+       top-level ``test_master[steady_code]`` (reduced, no code step after
+       acquisition), model tests. The 100 m master-role run
+       (``master_100m.py``) did not hold the link (README known issues)
    * - DR-2
      - Slave role in data mode with the partner at +100 ppm. The detector
        and the gain loop correlate against modulo-reduced decisions, which
@@ -59,7 +62,9 @@ repository yet.
        announcement made 32 windows ahead, the deskew FIFOs are read
        together, and the erasure bit travels with its symbol.
      - Slicer unit bench (per-pair switch with skew); top-level random runs
-       with skew and pair map
+       with skew and pair map; model test of maximum skew with a swapped pair
+       map through a realignment. The top-level ``skewed_swap`` case cannot
+       reach a crossing yet
    * - DR-5
      - With the FFE main tap fixed and a gain loop, gain times the FFE still
        spans every response, so phase and taps drift together until taps
@@ -94,8 +99,11 @@ repository yet.
      - High
      - The path length never changes. A backward wrap advances the FFE line
        by two places with a zero, and the erasure placeholder joins after
-       the slicer.
-     - Not written yet (realignment not built)
+       the slicer. Changed by case M-1: the gap is closed behind the main
+       tap only.
+     - FFE and output-side unit benches, model tests of the path length.
+       The top-level ``path_length`` case is marked slow and expected to
+       fail, because it cannot reach a crossing yet
    * - DR-9
      - The phase jitters around a symbol boundary. A shift down drops tap 0,
        the shift back zero-fills it, a tap that crosses into the tail loses
@@ -105,7 +113,11 @@ repository yet.
      - Crossing hysteresis, the code is held for the AFE latency after a
        crossing, and a guard copy of the dropped tap and of the full-width
        boundary tap restores a reverse shift exactly.
-     - Not written yet (realignment not built)
+     - Canceller unit tests ``shift_rules`` and ``shift_stream`` (restore,
+       zero fill, boundary guard, 55 random realignments against the
+       convolution), timing unit tests of the hold and hysteresis, model
+       tests, and top-level ``test_master[hold_forward]`` (two forward
+       realignments, bit-exact). No top-level test crosses back yet
    * - DR-10
      - A clip freeze holds qualify low while software writes echo tap 40.
        The update is skipped, so the write is lost and APB still answers
@@ -117,8 +129,8 @@ repository yet.
      - LMS unit bench (``window_collisions``, ``window_frozen_groups``,
        ``window_unqualified``), the write-ownership assertions of the LMS
        checker, the bounded readback proof and the top-level
-       ``test_coefficient_window``. Realignment is not built, so the
-       straddle rule is not covered
+       ``test_coefficient_window``, and the LMS unit test ``window_realign``
+       for a write that straddles a realignment
    * - DR-11
      - Data mode and then quiet. The far end is silent, the error is at its
        largest, the MSE alarm fires a retrain, and the timing and gain loops
@@ -163,7 +175,9 @@ repository yet.
      - After a backward wrap the surplus symbol leaves with a second valid
        pulse in a spare cycle, so every FIFO returns to its programmed depth.
        Stated in the specification.
-     - Not written yet (realignment not built)
+     - Output-side unit bench (second reads, placeholders), the bounded
+       ``deskew_realign`` proof at a largest depth of 2, model test of two
+       backward realignments. No top-level test yet
    * - R2-3
      - A fault 10 m down the cable returns near tap 20, in the head bank,
        but the diagnostics search only the tail bank and report a smaller
@@ -257,7 +271,7 @@ window while the specification's Master role section was written.
        the gap behind it, so the main tap never skips a word and only the
        skipped partner symbol gets a placeholder.
      - FFE unit bench (gap close against its own model), model tests of the
-       FFE gap
+       FFE gap. No top-level backward realignment yet
    * - M-2
      - An LMS update read in window ``S - 2`` writes in slot 2 of window
        ``S - 1``, at the same edge as the canceller shift, so the written
