@@ -14,8 +14,11 @@ module lor_lms_update
 
     // Stage 1 results
     input logic update_i,
+    // The top bit of the pair is not needed, see below
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [ProdW-1:0] sum_i,
     input logic [ProdW-1:0] carry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [CoefW-1:0] coef_i,
 
     // Controls of the operation in stage 2
@@ -35,41 +38,28 @@ module lor_lms_update
     output logic wen_o
 );
 
-  // The product never exceeds 2^(ProdW-3) in magnitude, so every mu from
-  // ProdW-1 up rounds it to 0. We clamp mu there to keep the add ProdW bits wide.
-  localparam int unsigned MuMax = ProdW - 1;
+  // The product never exceeds 2^(ProdW-3) in magnitude, so its low ProdW-1
+  // bits hold it exactly and the top bit of the carry-save pair is not added.
+  localparam int unsigned ProductW = ProdW - 1;
   localparam int unsigned SumW = CoefW + 1;
-  localparam int unsigned BitW = $clog2(ProdW);
 
   // Resolved product
-  // rnd(v, mu) is floor(v / 2^mu) plus bit mu-1 of v. That bit rides into the
-  // stage 3 add as its carry-in, so no bias add sits in front of the shift.
-  // For the FFE, -rnd(v, mu) is ~floor(v / 2^mu) plus the inverted bit.
-  logic [MuW-1:0] shift;
-  logic signed [ProdW-1:0] product;
-  logic signed [ProdW-1:0] product_floor;
-  logic half;
-  // Bits above SumW only repeat the sign
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProdW-1:0] step;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // rnd(v, mu) is floor(v / 2^mu) plus bit mu-1 of v. One shift of v with a
+  // zero below it gives both, the floor above and that bit at the bottom, and
+  // every mu from ProductW up leaves only copies of the sign. The bit rides
+  // into the stage 3 add as its carry-in, so no bias add sits in front of the
+  // shift. For the FFE, -rnd(v, mu) is ~floor(v / 2^mu) plus the inverted bit.
+  logic signed [ProductW-1:0] product;
+  logic signed [ProductW:0] product_shifted;
+  logic [ProductW-1:0] step;
   logic step_carry;
 
-  lor_lms_adder #(
-      .Width(ProdW)
-  ) u_product (
-      .a_i(sum_i),
-      .b_i(carry_i),
-      .carry_i(1'b0),
-      .sum_o(product)
-  );
+  assign product = sum_i[ProductW-1:0] + carry_i[ProductW-1:0];
 
   always_comb begin
-    shift = (mu_i > MuW'(MuMax)) ? MuW'(MuMax) : mu_i;
-    product_floor = product >>> shift;
-    half = (shift != '0) && product[BitW'(shift-1'b1)];
-    step = negate_i ? ~product_floor : product_floor;
-    step_carry = negate_i ^ half;
+    product_shifted = $signed({product, 1'b0}) >>> mu_i;
+    step = negate_i ? ~product_shifted[ProductW:1] : product_shifted[ProductW:1];
+    step_carry = negate_i ^ product_shifted[0];
   end
 
   // Leak toward zero
@@ -80,6 +70,7 @@ module lor_lms_update
   logic inexact;
   logic leak_on;
   logic [CoefW-1:0] leak_term;
+  logic leak_carry;
   logic [CoefW-1:0] kept;
 
   always_comb begin
@@ -88,14 +79,17 @@ module lor_lms_update
     low_mask = ~({CoefW{1'b1}} << leak_i);
     inexact = coef_i[CoefW-1] & (|(coef_i & low_mask));
     leak_term = leak_on ? ~coef_floor : '0;
+    leak_carry = leak_on & ~inexact;
   end
 
+  // Only this add keeps the prefix adder, because it follows the leak shift
+  // and a plain add there misses the clock in unit synthesis.
   lor_lms_adder #(
       .Width(CoefW)
   ) u_kept (
       .a_i(coef_i),
       .b_i(leak_term),
-      .carry_i(leak_on & ~inexact),
+      .carry_i(leak_carry),
       .sum_o(kept)
   );
 
@@ -132,14 +126,7 @@ module lor_lms_update
   logic signed [SumW-1:0] next_full;
   logic [CoefW-1:0] next_sat;
 
-  lor_lms_adder #(
-      .Width(SumW)
-  ) u_next (
-      .a_i(SumW'(kept_q)),
-      .b_i(step_q),
-      .carry_i(step_carry_q),
-      .sum_o(next_full)
-  );
+  assign next_full = SumW'(kept_q) + step_q + SumW'(step_carry_q);
 
   function automatic logic fits_width(logic [SumW-1:0] value, int unsigned width);
     logic all_ones = 1'b1;
