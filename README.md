@@ -44,12 +44,22 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
   once every four symbols, 8 guard bits per coefficient, leak toward zero,
   canceller steps normalized by the pair's digital gain.
 - Timing loop on the reference pair that places the first precursor at a
-  programmable fraction of the cursor, with a second-order loop (slave role).
+  programmable fraction of the cursor, with a second-order loop that is held
+  until the reference pair trains and steps by half a symbol when it cannot.
+- Master role: a slew-limited output follower with deadband, crossing
+  hysteresis and an integrator held after acquisition, and glitch-free
+  realignment when the phase crosses a symbol boundary. All sixteen
+  cancellers shift by one tap with guard copies, adaptation pauses around the
+  shift, the FFE closes a skipped symbol behind its main tap, and the output
+  side turns a duplicate into a bubble and a lost symbol into an erasure
+  placeholder that a second valid pulse drains.
 - Start-up sequencer whose phases end on convergence or at their maximum
   duration, a restart from AGC with cleared coefficients when the export check
   fails, quiet and refresh, and a retrain on a persistent MSE alarm.
 - Monitor with MSE, SNR in dB, impulse counters and cable diagnostics that
   stream the echo taps of both banks past one comparator.
+- DFE taps with two fraction bits below the soft unit, so the exported
+  precoder taps do not cost the data-mode SNR a whole-unit floor.
 - APB4 registers with nine interrupt sources, a coefficient window that reads
   and writes every tap without tearing it, and a C header (`sw/lor_regs.h`).
 
@@ -102,38 +112,38 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The last run from a fresh
-clone with an empty HOME and `CI=true` shared this machine with two full-size
-builds and long model runs. It still ran coverage builds in place of the plain
-test step: lint and elaboration ended at 144 s, the model tests (240 passed)
-at 527 s, the mutants at 765 s and the proofs at 1,079 s (readback 1,075 s,
-deskew 783 s, LMS visit 62 s). The coverage step had passed its unit-bench
-groups at 1,722 s, but the coverage build of the reduced top level was still
-compiling one generated file after 31 minutes, so the run was stopped and
-coverage left CI. The plain test step that replaces it has not been timed
-inside a whole CI run (see the known issues).
+clone with an empty HOME and `CI=true` shared this machine with a full-size
+synthesis and other simulations, and every step passed in 1,946 s (32.4
+minutes): lint and elaboration ended at 150 s, the model tests (298 passed)
+at 663 s, the mutants at 919 s, the proofs at 1,259 s (readback 1,255 s,
+deskew 1,118 s, deskew with realignments 115 s, LMS visit 79 s) and the test
+groups at 1,946 s, where the longest group (top level, 18 tests) took 29.9
+minutes. That is over the half-hour aim on the loaded machine (known issues).
+The run before this landing took 1,056 s.
 
 ## Measured results
 
 Figures were taken on this repository's machine (8 cores, shared with other
-builds while they ran), so wall times are upper bounds.
+builds while they ran), so wall times are upper bounds. The SNR figures are
+for channel seed 1 with the default pair spread and the register reset values.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Link budget: SNR the structure can reach, worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 53.3, 44.8 and 35.6 dB at 1, 30 and 100 m (47.3, 46.0 and 35.5 dB with a half-symbol skew) | `dv/targets/bound.py` |
-| Data-mode slicer SNR against the double-precision model, seed 1 | within 0.5 dB at 1, 30 and 100 m | not met: 42.2 against 53.9 dB at 1 m with data mode held, data mode lost in both models at 30 and 100 m | `make targets` (`snr.py`) |
-| Start-up to data mode, 100 m, bit-exact model | at most 400,000 symbols | not met: data state at 328,195 symbols, but the decisions do not follow the partner | `make targets` (`snr.py`, `startup_100m.py`) |
-| Recovered-phase jitter at +/-100 ppm | at most 1/64 UI rms | not measured, because no 100 m start-up holds data mode | `make targets` (`jitter.py`) |
-| Closed-loop link at 1 m, shortened phases, bit-exact model | every pair follows the partner | no symbol error in 4,000 per pair, slicer SNR 35.9 to 37.2 dB | `make test` (`dv/targets/test_link.py`) |
-| Bit-exact match, full size, first 30,000 symbols on 100 m | every output, every symbol | passed on the landed RTL, no mismatch (40 minutes with its build, on a loaded machine) | `make test-full` (`test_full_100m_30k`) |
-| Bit-exact match, full size, reset to data mode on 10 m | every output, every symbol | passed on the landed RTL, no mismatch from reset to data mode (34 minutes with its build, on a loaded machine) | `make test-full` (`test_full_10m_startup`) |
-| Bit-exact match, reduced size, top-level tests | every output, every symbol | every reduced top-level test passes on the landed RTL: 4 random closed-loop seeds, self-check, registers, resets, half-symbol skew, quiet after echo drift, modulo wrap, restart, interrupts, coefficient window, clip freeze, diagnostics, and the channel option tests (20 in all, 6.7 and 10.9 minutes for the two groups side by side) | `make test` |
-| Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4, 47 s | `make formal` (`lms_visit`) |
-| Formal: coefficient readback atomicity and write ownership | proof | PASS, bounded at depth 15 (about 10.5 min), which does not reach every request-to-slot offset (depth 19 would) | `make formal` (`coef_readback`) |
-| Formal: deskew FIFO order and depth | proof | PASS, bounded at 30 cycles | `make formal` (`deskew`) |
-| Mutants | 30 rows, at most 2 waived | 28 of 30 killed, M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
-| Coverage of `rtl/` | 90 % of lines and branches | not met from the unit benches alone: 92.6 % of lines and 84.7 % of branches, most of the missed branches being the arms of the generated SNR log table. The top-level runs were not included (known issues) | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | 0.1426 mm2 for the RTL at the start of this work (per unit below), not yet re-run on the current RTL | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | not met on that run: -11.38 ns in `lor_csr`, caused by the unbuffered datapath reset used as data there (since replaced by a reset-done flag, not re-run). Every other unit met timing, worst `lor_lms` at +113 ps | `make synth` |
+| Link budget: SNR the structure can reach at the timing loop's settling phase (`TARGET` 8), worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.5 dB at 1, 30 and 100 m (47.5, 43.5 and 34.9 dB with a half-symbol skew) | `dv/targets/bound.py --target 8` |
+| Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met: 50.34 against 51.91 dB at 1 m (1.57 dB apart) and 32.78 against 34.19 dB at 30 m (1.41 dB apart), data mode held in both models at both lengths. At 100 m both models lose data mode after the start-up (24.05 and 24.10 dB, the level of a lost partner) | `make targets` (`snr.py --seeds 1`) |
+| Start-up to data mode, 100 m, bit-exact model | at most 400,000 symbols with the decisions following the partner | data state at 328,195 symbols with symbol errors of 0.73, 0, 0 and 0.18 % per pair over the first 4,000 data symbols, under the 5 % scoring limit. Data mode is then lost within about 12,000 windows | `dv/targets/phases.py --model fixed --length 100` (the closed loop and scoring of `startup_100m.py`, which itself was not run) |
+| Recovered-phase jitter at +/-100 ppm | at most 1/64 UI rms | not measured, because no 100 m run holds data mode | `make targets` (`jitter.py`) |
+| Closed-loop link at 1 m, shortened phases, bit-exact model | every pair follows the partner | data from window 97,051, no symbol error in 4,000 per pair, slicer SNR 42.1, 37.2, 37.6 and 36.7 dB | `make test` (`dv/targets/test_link.py`) |
+| Bit-exact match, reduced size, top-level tests | every output, every symbol | every reduced top-level test of `make test` passes (26 in the two top-level groups), among them two master-role cases: steady code after acquisition and two forward realignments made with the hold step, bit-exact through both. The five master-role crossing cases that need a working link are marked slow and expected to fail (known issues) | `make test` |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | passed on the RTL of the previous landing, not re-run on this one | `make test-full` |
+| Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
+| Formal: coefficient readback atomicity and write ownership, with realignments | proof | PASS, bounded at depth 15, which does not reach every request-to-slot offset (depth 19 would) | `make formal` (`coef_readback`) |
+| Formal: deskew FIFO order and depth | proof | PASS, bounded at 30 cycles, full size, no realignments | `make formal` (`deskew`) |
+| Formal: deskew FIFO with placeholders and second reads | proof | PASS, bounded at 18 cycles with the FIFO built for a largest depth of 2 | `make formal` (`deskew_realign`) |
+| Mutants | 30 rows, at most 2 waived | 28 of 30 killed, M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`). M27's line went with the rewrite of the timing loop and M32 was drawn in its place | `make mutants` |
+| Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing (last figure from the unit benches: 92.6 % of lines, 84.7 % of branches) | `make coverage` |
+| Standard-cell area, full size | at most 0.15 mm2 | not met: 0.1575 mm2 for the RTL at the start of this work (per unit below). After that run the LMS update stage was reworked (plain adds where the slack allows, floor and rounding bit from one shift), which took lor_lms in unit synthesis from 41,807 um2 and -148.4 ps to 36,583 um2 and +221.3 ps (`syn/unit_synth.sh lor_lms`). A second `make synth` on the RTL with the master role was started and had not finished when this was written | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | met on that run: worst +104.7 ps (APB read path from `paddr_i` to `prdata_o`), worst inside a unit `lor_lms` at +157.1 ps. The RTL of this landing has not been timed in `make synth` | `make synth` |
 
 The target runs and the register sets that were tried are described in
 `dv/targets/README.rst`.
@@ -142,45 +152,41 @@ The target runs and the register sets that were tried are described in
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-figures below are for the RTL before the changes of this landing, with the
-current flow configuration. Units that changed were then synthesized alone
-with `syn/unit_synth.sh UNIT`, and those figures are given beside them.
+figures are for the RTL at the start of this work, before the master role,
+the timing-loop hold and the DFE fraction bits.
 
-| Unit | Area in `make synth` (um2) | Worst slack in `make synth` (ps) | Current RTL, `syn/unit_synth.sh` |
-| --- | --- | --- | --- |
-| lor_ec | 45,103 | +478.7 | not re-run |
-| lor_lms | 39,399 | +113.0 | 41,795 um2, -144.4 ps |
-| lor_next | 31,064 | +493.9 | not re-run |
-| lor_slicer | 9,390 | +367.4 | not re-run |
-| lor_afe_if | 7,031 | +796.4 | 6,808 um2, +38.2 ps |
-| lor_ffe | 4,886 | +597.7 | not re-run (13-bit input) |
-| lor_rxfront | 3,117 | +543.6 | not re-run (20-bit gain) |
-| lor_mon | 1,313 | +662.0 | 1,770 um2, +275.0 ps |
-| lor_ted | 679 | +635.5 | 188 um2, +297.6 ps |
-| lor_csr | 557 | -11,381 | not re-run |
-| lor_seq | 79 | +801.8 | 265 um2, +318.6 ps |
-| Total | 142,621 (0.1426 mm2) | | |
-
-The unit synthesis script maps with ABC for delay and buffers its own nets,
-while the flow's synthesis leaves fanout to placement, so the two columns of
-slack are not comparable.
+| Unit | Area (um2) | Worst slack (ps) |
+| --- | --- | --- |
+| lor_lms | 52,068 | +157.1 |
+| lor_ec | 45,010 | +466.5 |
+| lor_next | 31,000 | +469.3 |
+| lor_slicer | 9,327 | +355.3 |
+| lor_afe_if | 7,179 | +673.7 |
+| lor_ffe | 5,858 | +457.2 |
+| lor_rxfront | 3,356 | +493.8 |
+| lor_mon | 2,035 | +330.4 |
+| lor_csr | 1,029 | +563.7 |
+| lor_seq | 357 | +407.8 |
+| lor_ted | 232 | +593.1 |
+| Total | 157,454 (0.1575 mm2) | +104.7 (top-level ports) |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| The SNR, 100 m start-up and jitter targets are missed (figures above) | After the structural changes of this landing (main tap 4, first-precursor timing criterion, step normalization, unbiased gain rounding, finer tail and FFE input formats) both models still lose data mode at 30 and 100 m, and the bit-exact model is 11.7 dB short of the double-precision one at 1 m. Several register sets and two loop-gain variants were tried at 100 m (`dv/targets/README.rst`). The DFE and precoder tap LSB explains about 4 dB of the 1 m gap, and the stage-by-stage comparison of the two models that should locate the rest has not been done. At 30 m the first fault is the timing loop, which starts in the FFE state while the PAM-2 decisions are still wrong and then slips through the symbol. Starting it in the NEXT state gives the double-precision model data mode at 30 m (pooled 32.1 dB, one pair at 28.7 dB), but the bit-exact model still loses it and the 1 m link check then fails, so the reset values were kept |
-| The MSE thresholds of the convergence-driven phases and of the export check reset to 0 | The phases therefore run on their timers and the export check passes, because no threshold set has been tuned while the 30 and 100 m links do not converge |
-| A pair other than the reference pair can lock to the neighbouring symbol alignment | Seen with a half-symbol skew in the top-level start-up and in the bound at 30 m (24 dB against 46 dB on the neighbour). Nothing in the structure selects the better alignment |
-| Master role not built: slew limit, deadband, integrator hold, canceller realignment with guard copies, forward and backward wraps with erasures and the second valid pulse | They are to be built on the new timing criterion. The phase loop runs the slave-role way in both roles, `pcs_rx_erasure_o` is always 0, `STATUS.PHASE_ACQUIRED` reads 0 and the `TED_CTRL.SLEW`, `TED_CTRL.DEADBAND` and `TED_ACQUIRE` fields have no effect |
-| lor_lms misses 600 MHz by 144.4 ps in unit synthesis | Two attempts: per-lane control registers (from -14.7 ns to -327 ps) and prefix adders in the update stages (to -144.4 ps). The remaining paths start at control flops with about 135 loads each |
-| Whole-design synthesis has not been re-run on the current RTL | It takes about two hours on a shared machine. The unit syntheses show lor_lms 9,185 um2 larger with the coefficient window and prefix adders, and the FFE and junction grew with the wider formats, so the current total may exceed 0.15 mm2 |
-| The readback proof is bounded at depth 15 | Depth 19 covers every request-to-slot offset but takes too long for CI, and the unbounded proofs (k-induction at depth 24, abc pdr) did not close |
-| The full-size top-level runs and the long start-ups are not in CI | Each takes 10 to 20 minutes plus a full-size build, so they run with `make test-full`. The three long start-up cases (`test_link_after_full_startup`) and `test_diag_reflections_full` have not been run yet |
-| The target measurements are not in CI | Each takes 10 minutes or more and they fail today. CI runs the 1 m closed-loop link check instead |
-| Coverage is not in CI and misses its target on the unit benches | `make coverage` gives 92.6 % of lines and 84.7 % of branches from the unit benches. Its coverage build of the reduced top level compiles one generated file for over half an hour, so the top-level runs were never merged in |
-| CI time is not known to be inside 30 minutes | The last whole run was made with coverage builds on a loaded machine (above) |
+| The data-mode SNR target is missed at every length, the 100 m link is not held and jitter is not measured (figures above) | Two rounds of link work were made: the structural changes of the previous landing (main tap 4, first-precursor detector, step normalization, unbiased gain rounding) and, in this one, the timing-loop hold with its half-symbol step, rounded loop shifts and DFE taps with two fraction bits. The 1 m gap fell from 11.7 to 1.6 dB and 30 m now holds data mode, but the bit-exact model stays 1.4 to 1.6 dB under the double-precision one (its reference pair is about 6 dB under the other pairs at 1 m, not located), and at 100 m both models reach data mode within the start-up budget and then lose it. Seeds 2 and 3 and the half-symbol skew were run only in the bound and in single double-precision runs |
+| A pair can stay under the 31.1 dB need at 30 m (30.7 dB bit-exact on pair 3) and a pair other than the reference pair can lock to the worse symbol alignment | Nothing in the structure picks each pair's better alignment (review case R3-2 in `doc/design_review.rst`). Pairs 1 to 3 also lose 4 to 7 dB of training error in the NEXT state in both models, cause not found |
+| The hold keeps the timing loop still while the reference pair trains | With the partner at +/-100 ppm the phase then slides by about 0.1 UI per 1,000 windows, so the jitter target needs a hold that tracks frequency |
+| The MSE thresholds of the convergence-driven phases and of the export check reset to 0 | No threshold set has been tuned while the 100 m link does not hold, so the phases run on their timers |
+| No top-level test has taken the loop across a symbol boundary yet | Five of the six master-role cases (`test_master`) steer the loop with far-end phase steps, which needs a working link, and their short start-ups do not give one. They are marked slow and expected to fail until they are rebuilt on a full start-up. The realignment rules are covered by the unit benches of the cancellers, LMS, slicer, FFE, output side and timing loop, by the model tests and by the deskew proof. `dv/targets/master_100m.py` ran on the model before the last loop changes and the link was not held across the step |
+| The slow test `test_link_after_full_startup[pair_skew_link]` fails | Seen once after 1,035 s, stopped before its reason was printed. The other slow cases were not run on this landing |
+| The full-size bit-exact runs were not re-run on this landing | They passed on the previous landing's RTL. The master role, the hold and the DFE fraction bits change lor_ted, the cancellers, the slicer, the LMS engine and the output side |
+| Standard-cell area is over 0.15 mm2 | `make synth` gave 0.1575 mm2 on the RTL at the start of this work, most of the growth being lor_lms (39,399 um2 two landings ago, 52,068 now) with the coefficient window, step normalization and prefix adders. The LMS update rework saves about 5,200 um2 in unit synthesis. The canceller shift muxes, the master-role logic and the wider DFE taps add area, and `make synth` has not finished on the current RTL, so its total is not known |
+| The readback proof is bounded at depth 15 and the deskew proof with realignments is built for a largest depth of 2 | Depth 19 and the full-size FIFO do not finish in CI time |
+| CI took 32.4 minutes, over its half-hour aim | The run shared the machine with a full-size synthesis and other simulations, and the two top-level groups took most of it (29.9 minutes for the longer one). The previous landing's run took 17.6 minutes |
+| The full-size runs and the target measurements are not in CI | Each takes 10 minutes or more, so they run with `make test-full` and `make targets`. CI runs the 1 m closed-loop link check |
+| Coverage is not in CI and was not measured on this landing | Its coverage build of the reduced top level compiled for over half an hour. The unit benches gave 92.6 % of lines and 84.7 % of branches on the previous landing |
+| The full-size deskew proof without realignments is slow | It took 20 minutes on the loaded machine |
 | `make pnr` not run | The release flow is not reached yet |
 | The new counters saturate at 65535 without a test that drives them there | RESTARTS counts start-up restarts and retrains |
-| The architecture changes of this landing have had no independent review yet | Cases found while building them are in `doc/design_review.rst` (L-1 to L-5) |
 | No long data-mode run checks that the phase and FFE taps stay bounded (DR-5) | Not written yet |
