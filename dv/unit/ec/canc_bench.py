@@ -117,6 +117,14 @@ class CancBench:
         await Timer(1, unit="ns")
         Clock(self.dut.clk_i, 2, unit="ns").start(start_high=False)
 
+    async def start_random(self):
+        """Start, settle for five windows and load random coefficients and words."""
+        await self.start()
+        for _ in range(5 * SLOTS):
+            await self.cycle()
+        await self.load_all(lambda canc, model, tap: self.random_register(model, tap),
+                            lambda: self.random_words())
+
     def announce(self, forward, restore):
         """Hold a realignment in the next window that starts; returns that window C."""
         assert self.realign is None, "a realignment is already pending"

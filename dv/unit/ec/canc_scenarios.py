@@ -14,11 +14,7 @@ def windows(bench, reduced, full):
 async def random_stream(dut, unit):
     """Random words and coefficients, then read-modify-write and fresh writes mid-stream."""
     bench = CancBench(dut, unit, seed=11)
-    await bench.start()
-    for _ in range(5 * SLOTS):
-        await bench.cycle()
-    await bench.load_all(lambda canc, model, tap: bench.random_register(model, tap),
-                         lambda: bench.random_words())
+    await bench.start_random()
 
     # The engine writes back three cycles after it reads
     pending = []

@@ -225,11 +225,7 @@ async def shift_rules(dut, unit):
 async def shift_stream(dut, unit):
     """Random words and updates with realignments every few windows."""
     bench = CancBench(dut, unit, seed=71)
-    await bench.start()
-    for _ in range(5 * SLOTS):
-        await bench.cycle()
-    await bench.load_all(lambda canc, model, tap: bench.random_register(model, tap),
-                         lambda: bench.random_words())
+    await bench.start_random()
 
     pending = []
     last_forward = None
