@@ -142,7 +142,7 @@ for channel seed 1 with the default pair spread and the register reset values.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, bounded at 18 cycles with the FIFO built for a largest depth of 2 | `make formal` (`deskew_realign`) |
 | Mutants | 30 rows, at most 2 waived | 28 of 30 killed, M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`). M27's line went with the rewrite of the timing loop and M32 was drawn in its place | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing (last figure from the unit benches: 92.6 % of lines, 84.7 % of branches) | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | not met: 0.1575 mm2 for the RTL at the start of this work (per unit below). After that run the LMS update stage was reworked (plain adds where the slack allows, floor and rounding bit from one shift), which took lor_lms in unit synthesis from 41,807 um2 and -148.4 ps to 36,583 um2 and +221.3 ps (`syn/unit_synth.sh lor_lms`). A second `make synth` on the RTL with the master role was started and had not finished when this was written | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | not met: 0.1575 mm2 for the RTL at the start of this work (per unit below). After that run the LMS update stage was reworked (plain adds where the slack allows, floor and rounding bit from one shift), which took lor_lms in unit synthesis from 41,807 um2 and -148.4 ps to 36,583 um2 and +221.3 ps (`syn/unit_synth.sh lor_lms`). A second `make synth` on the RTL with the master role was started, but it was stopped unfinished after 1 h 45 min to leave the machine to the CI run | `make synth` |
 | Setup slack at 1.667 ns, slow corner, before placement | no negative slack | met on that run: worst +104.7 ps (APB read path from `paddr_i` to `prdata_o`), worst inside a unit `lor_lms` at +157.1 ps. The RTL of this landing has not been timed in `make synth` | `make synth` |
 
 The target runs and the register sets that were tried are described in
@@ -181,7 +181,7 @@ the timing-loop hold and the DFE fraction bits.
 | No top-level test has taken the loop across a symbol boundary yet | Five of the six master-role cases (`test_master`) steer the loop with far-end phase steps, which needs a working link, and their short start-ups do not give one. They are marked slow and expected to fail until they are rebuilt on a full start-up. The realignment rules are covered by the unit benches of the cancellers, LMS, slicer, FFE, output side and timing loop, by the model tests and by the deskew proof. `dv/targets/master_100m.py` ran on the model before the last loop changes and the link was not held across the step |
 | The slow test `test_link_after_full_startup[pair_skew_link]` fails | Seen once after 1,035 s, stopped before its reason was printed. The other slow cases were not run on this landing |
 | The full-size bit-exact runs were not re-run on this landing | They passed on the previous landing's RTL. The master role, the hold and the DFE fraction bits change lor_ted, the cancellers, the slicer, the LMS engine and the output side |
-| Standard-cell area is over 0.15 mm2 | `make synth` gave 0.1575 mm2 on the RTL at the start of this work, most of the growth being lor_lms (39,399 um2 two landings ago, 52,068 now) with the coefficient window, step normalization and prefix adders. The LMS update rework saves about 5,200 um2 in unit synthesis. The canceller shift muxes, the master-role logic and the wider DFE taps add area, and `make synth` has not finished on the current RTL, so its total is not known |
+| Standard-cell area is over 0.15 mm2 | `make synth` gave 0.1575 mm2 on the RTL at the start of this work, most of the growth being lor_lms (39,399 um2 two landings ago, 52,068 now) with the coefficient window, step normalization and prefix adders. The LMS update rework saves about 5,200 um2 in unit synthesis. The canceller shift muxes, the master-role logic and the wider DFE taps add area, and `make synth` has not been run to the end on the current RTL, so its total is not known |
 | The readback proof is bounded at depth 15 and the deskew proof with realignments is built for a largest depth of 2 | Depth 19 and the full-size FIFO do not finish in CI time |
 | CI took 32.4 minutes, over its half-hour aim | The run shared the machine with a full-size synthesis and other simulations, and the two top-level groups took most of it (29.9 minutes for the longer one). The previous landing's run took 17.6 minutes |
 | The full-size runs and the target measurements are not in CI | Each takes 10 minutes or more, so they run with `make test-full` and `make targets`. CI runs the 1 m closed-loop link check |
