@@ -182,7 +182,7 @@ the timing-loop hold and the DFE fraction bits.
 | The full-size bit-exact runs were not re-run on this landing | They passed on the previous landing's RTL. The master role, the hold and the DFE fraction bits change lor_ted, the cancellers, the slicer, the LMS engine and the output side |
 | Standard-cell area is over 0.15 mm2 | `make synth` gave 0.1575 mm2 on the RTL at the start of this work, most of the growth being lor_lms (39,399 um2 two landings ago, 52,068 now) with the coefficient window, step normalization and prefix adders. The LMS update rework saves about 5,200 um2 in unit synthesis. The canceller shift muxes, the master-role logic and the wider DFE taps add area, and `make synth` has not been run to the end on the current RTL, so its total is not known |
 | The readback proof is bounded at depth 15 and the deskew proof with realignments is built for a largest depth of 2 | Depth 19 and the full-size FIFO do not finish in CI time |
-| CI is close to its half-hour aim | The last run took 27.7 minutes and one on a loaded machine 32.4 minutes, most of it in the two top-level groups. A machine with two cores would take longer, inside CI's two-hour limit only if the groups and proofs still fit |
+| CI is close to its half-hour aim | The last run took 27.7 minutes and one on a loaded machine 32.4 minutes, most of it in the two top-level groups. A machine with two cores has not been tried |
 | The full-size runs and the target measurements are not in CI | Each takes 10 minutes or more, so they run with `make test-full` and `make targets`. CI runs the 1 m closed-loop link check |
 | Coverage is not in CI and was not measured on this landing | Its coverage build of the reduced top level compiled for over half an hour. The unit benches gave 92.6 % of lines and 84.7 % of branches on the previous landing |
 | The full-size deskew proof without realignments is slow | It took 20 minutes on the loaded machine |
