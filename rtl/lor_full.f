@@ -20,7 +20,7 @@ rtl/lor_ffe_pair.sv
 rtl/lor_lms.sv
 rtl/lor_lms_dfe_lane.sv
 rtl/lor_lms_lane.sv
-rtl/lor_lms_adder.sv
+rtl/lor_lms_mul.sv
 rtl/lor_lms_update.sv
 rtl/lor_lms_window.sv
 rtl/lor_mon.sv

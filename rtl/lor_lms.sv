@@ -160,7 +160,6 @@ module lor_lms
 
   // Coefficient window
   logic [LmsLanes-1:0] window_select;
-  logic window_capture;
   logic [LmsLanes-1:0][CoefW-1:0] lane_coef_s1;
   logic window_write_s1;
   logic [CoefW-1:0] window_coef;
@@ -175,7 +174,6 @@ module lor_lms
       .csr_lms_coef_req_i(csr_lms_coef_req_i),
       .lms_csr_coef_rsp_o(lms_csr_coef_rsp_o),
       .lane_select_o(window_select),
-      .capture_o(window_capture),
       .lane_coef_s1_i(lane_coef_s1),
       .write_s1_o(window_write_s1),
       .write_coef_o(window_coef)
@@ -322,7 +320,6 @@ module lor_lms
         .regressor_i(lane_regressor[lane]),
         .coef_i(lane_coef[lane]),
         .update_i(lane_update[lane]),
-        .capture_i(window_capture & window_select[lane]),
         .coef_s1_o(lane_coef_s1[lane]),
         .negate_i(negate_s2),
         .mu_i(mu_s2),
@@ -383,7 +380,6 @@ module lor_lms
         .sign_i(dfe_sign[lane]),
         .coef_i(dfe_coef[lane]),
         .update_i(dfe_update[lane]),
-        .capture_i(window_capture & window_select[LmsMulLanes+lane]),
         .coef_s1_o(lane_coef_s1[LmsMulLanes+lane]),
         .mu_i(mu_s2),
         .leak_i(leak_s2),

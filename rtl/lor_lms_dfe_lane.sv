@@ -10,7 +10,6 @@ module lor_lms_dfe_lane
     input logic sign_i,
     input logic [CoefW-1:0] coef_i,
     input logic update_i,
-    input logic capture_i,
     output logic [CoefW-1:0] coef_s1_o,
 
     // Controls of the operation in stage 2
@@ -24,9 +23,9 @@ module lor_lms_dfe_lane
     output logic wen_o
 );
 
-  // The regressor is 4 a, because the taps carry two fraction bits. Two bits
-  // over the scaled error hold -(-8192) plus the largest useful bias.
-  localparam int unsigned ProdW = ErrW + DfeFracW + 2;
+  // The regressor is 4 a, because the taps carry two fraction bits. One bit
+  // over the scaled error holds -(-8192).
+  localparam int unsigned ProdW = ErrW + DfeFracW + 1;
 
   // Error times regressor
   logic signed [ProdW-1:0] err_ext;
@@ -50,21 +49,11 @@ module lor_lms_dfe_lane
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      term_q <= '0;
-    end else if (update_i) begin
-      term_q <= term;
-    end
-  end
-
-  // The window read takes this register too
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_q <= '0;
-    end else if (update_i || capture_i) begin
-      coef_q <= coef_i;
-    end
+  // The data registers load every cycle, because nothing reads them after a
+  // cycle without an update. The window read takes the coefficient too.
+  always_ff @(posedge clk_i) begin
+    term_q <= term;
+    coef_q <= coef_i;
   end
 
   assign coef_s1_o = coef_q;

@@ -1,7 +1,7 @@
 // LMS multiply lane
 //
 // Every cycle the lane takes one tap's coefficient, regressor and error. The
-// Booth array forms the error times regressor product in carry-save form in
+// multiplier forms the error times regressor product in carry-save form in
 // the read cycle, and lor_lms_update rounds, leaks and saturates it over the
 // next two, so the write word is ready exactly three cycles after the read.
 module lor_lms_lane
@@ -16,7 +16,6 @@ module lor_lms_lane
     input logic [RegressorW-1:0] regressor_i,
     input logic [CoefW-1:0] coef_i,
     input logic update_i,
-    input logic capture_i,
     output logic [CoefW-1:0] coef_s1_o,
 
     // Controls of the operation in stage 2
@@ -34,21 +33,18 @@ module lor_lms_lane
     output logic wen_o
 );
 
-  // One guard bit on the error keeps the carry-save pair exact modulo 2^ProdW,
-  // which the rounding add needs because the biased product spans 25 bits.
-  localparam int unsigned MulAW = ErrW + 1;
-  localparam int unsigned ProdW = MulAW + RegressorW;
+  localparam int unsigned ProdW = ErrW + RegressorW;
 
   // Product
   logic [ProdW-1:0] prod_sum;
   logic [ProdW-1:0] prod_carry;
 
-  lor_booth_mul #(
-      .AW(MulAW),
-      .BW(RegressorW)
+  lor_lms_mul #(
+      .RecodeW(ErrW),
+      .DataW  (RegressorW)
   ) u_mul (
-      .a_i({err_i[ErrW-1], err_i}),
-      .b_i(regressor_i),
+      .recode_i(err_i),
+      .data_i(regressor_i),
       .sum_o(prod_sum),
       .carry_o(prod_carry)
   );
@@ -69,23 +65,12 @@ module lor_lms_lane
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_sum_q   <= '0;
-      prod_carry_q <= '0;
-    end else if (update_i) begin
-      prod_sum_q   <= prod_sum;
-      prod_carry_q <= prod_carry;
-    end
-  end
-
-  // The window read takes this register too
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coef_q <= '0;
-    end else if (update_i || capture_i) begin
-      coef_q <= coef_i;
-    end
+  // The data registers load every cycle, because nothing reads them after a
+  // cycle without an update. The window read takes the coefficient too.
+  always_ff @(posedge clk_i) begin
+    prod_sum_q   <= prod_sum;
+    prod_carry_q <= prod_carry;
+    coef_q       <= coef_i;
   end
 
   assign coef_s1_o = coef_q;

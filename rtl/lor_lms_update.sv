@@ -1,24 +1,21 @@
 // LMS update tail: rounding, leak and saturation of one lane
 //
-// In stage 2 we resolve the carry-save product and shift it by mu, while a
-// parallel add takes the leak off the coefficient. Stage 3 adds the two with
+// In stage 2 we resolve the product, shift it by mu and fold it with the
+// coefficient and its leak into a carry-save pair. Stage 3 adds the pair with
 // the rounding bit as carry-in and saturates to the register width of the
 // tap's group, and its register is the write word.
 module lor_lms_update
   import lor_pkg::*;
 #(
-    parameter int unsigned ProdW = 25
+    parameter int unsigned ProdW = 27
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Stage 1 results
+    // Stage 1 results, the pair adds to the exact product
     input logic update_i,
-    // The top bit of the pair is not needed, see below
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [ProdW-1:0] sum_i,
     input logic [ProdW-1:0] carry_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [CoefW-1:0] coef_i,
 
     // Controls of the operation in stage 2
@@ -38,40 +35,36 @@ module lor_lms_update
     output logic wen_o
 );
 
-  // The product never exceeds 2^(ProdW-3) in magnitude, so its low ProdW-1
-  // bits hold it exactly and the top bit of the carry-save pair is not added.
-  localparam int unsigned ProductW = ProdW - 1;
   localparam int unsigned SumW = CoefW + 1;
 
   // Resolved product
   // rnd(v, mu) is floor(v / 2^mu) plus bit mu-1 of v. One shift of v with a
   // zero below it gives both, the floor above and that bit at the bottom, and
-  // every mu from ProductW up leaves only copies of the sign. The bit rides
-  // into the stage 3 add as its carry-in, so no bias add sits in front of the
+  // every mu from ProdW up leaves only copies of the sign. The bit rides into
+  // the stage 3 add as its carry-in, so no bias add sits in front of the
   // shift. For the FFE, -rnd(v, mu) is ~floor(v / 2^mu) plus the inverted bit.
-  logic signed [ProductW-1:0] product;
-  logic signed [ProductW:0] product_shifted;
-  logic [ProductW-1:0] step;
+  logic signed [ProdW-1:0] product;
+  logic signed [ProdW:0] product_shifted;
+  logic [ProdW-1:0] step;
   logic step_carry;
 
-  assign product = sum_i[ProductW-1:0] + carry_i[ProductW-1:0];
+  assign product = sum_i + carry_i;
 
   always_comb begin
     product_shifted = $signed({product, 1'b0}) >>> mu_i;
-    step = negate_i ? ~product_shifted[ProductW:1] : product_shifted[ProductW:1];
+    step = negate_i ? ~product_shifted[ProdW:1] : product_shifted[ProdW:1];
     step_carry = negate_i ^ product_shifted[0];
   end
 
   // Leak toward zero
   // tz(c, leak) is floor(c / 2^leak) plus one for an inexact negative c, so
-  // c - tz(c, leak) is c + ~floor + (1 - inexact) in one add.
+  // c - tz(c, leak) is c + ~floor + (1 - inexact).
   logic signed [CoefW-1:0] coef_floor;
   logic [CoefW-1:0] low_mask;
   logic inexact;
   logic leak_on;
   logic [CoefW-1:0] leak_term;
   logic leak_carry;
-  logic [CoefW-1:0] kept;
 
   always_comb begin
     leak_on = leak_i != '0;
@@ -82,23 +75,34 @@ module lor_lms_update
     leak_carry = leak_on & ~inexact;
   end
 
-  // Only this add keeps the prefix adder, because it follows the leak shift
-  // and a plain add there misses the clock in unit synthesis.
-  lor_lms_adder #(
-      .Width(CoefW)
-  ) u_kept (
-      .a_i(coef_i),
-      .b_i(leak_term),
-      .carry_i(leak_carry),
-      .sum_o(kept)
-  );
+  // Three-term compression
+  // The coefficient, the leak term and the step meet in one row of full
+  // adders, so stage 3 pays for a single add. The leak carry fills the free
+  // bottom bit of the carry word.
+  logic [SumW-1:0] coef_ext;
+  logic [SumW-1:0] leak_ext;
+  logic [SumW-1:0] step_ext;
+  logic [SumW-1:0] partial_sum;
+  logic [SumW-1:0] partial_carry;
+
+  always_comb begin
+    coef_ext = SumW'($signed(coef_i));
+    leak_ext = SumW'($signed(leak_term));
+    // The step fits SumW bits because the product stays within 2^(ProdW-2)
+    step_ext = SumW'($signed(step));
+    partial_sum = coef_ext ^ leak_ext ^ step_ext;
+    partial_carry = {
+      (coef_ext[SumW-2:0] & leak_ext[SumW-2:0]) | (coef_ext[SumW-2:0] & step_ext[SumW-2:0]) |
+          (leak_ext[SumW-2:0] & step_ext[SumW-2:0]),
+      leak_carry
+    };
+  end
 
   // Stage 2 registers
   logic update_q;
-  // The step fits SumW bits because the product stays within 2^(ProdW-3)
-  logic signed [SumW-1:0] step_q;
+  logic [SumW-1:0] partial_sum_q;
+  logic [SumW-1:0] partial_carry_q;
   logic step_carry_q;
-  logic signed [CoefW-1:0] kept_q;
 
   // Kept per lane, because a merged flag would drive many lanes unbuffered
   (* keep *)
@@ -110,23 +114,18 @@ module lor_lms_update
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= '0;
-      step_carry_q <= 1'b0;
-      kept_q <= '0;
-    end else if (update_i) begin
-      step_q <= SumW'($signed(step));
-      step_carry_q <= step_carry;
-      kept_q <= kept;
-    end
+  // Like the stage 1 data, the pair loads every cycle
+  always_ff @(posedge clk_i) begin
+    partial_sum_q <= partial_sum;
+    partial_carry_q <= partial_carry;
+    step_carry_q <= step_carry;
   end
 
   // New register value
   logic signed [SumW-1:0] next_full;
   logic [CoefW-1:0] next_sat;
 
-  assign next_full = SumW'(kept_q) + step_q + SumW'(step_carry_q);
+  assign next_full = partial_sum_q + partial_carry_q + SumW'(step_carry_q);
 
   function automatic logic fits_width(logic [SumW-1:0] value, int unsigned width);
     logic all_ones = 1'b1;

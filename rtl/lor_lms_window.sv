@@ -24,7 +24,6 @@ module lor_lms_window
 
     // Lane side
     output logic [LmsLanes-1:0] lane_select_o,
-    output logic capture_o,
     input logic [LmsLanes-1:0][CoefW-1:0] lane_coef_s1_i,
     output logic write_s1_o,
     output logic [CoefW-1:0] write_coef_o
@@ -256,7 +255,6 @@ module lor_lms_window
   end
 
   assign lane_select_o = lane_select_q;
-  assign capture_o = match & ~write_q;
   assign write_s1_o = write_s1_q;
   assign write_coef_o = write_coef_q;
 

@@ -9,8 +9,7 @@
 # comes by cycle 12, and a write when it comes by cycle 11, which holds for most
 # of the twelve round cycles. Ending every access needs depth 19, and k-induction
 # at depth 24 did not close, both beyond the CI time.
-# The keep attributes of the prefix adders are dropped so that the cut arithmetic
-# leaves the model.
+# The keep attributes are dropped so that the cut arithmetic leaves the model.
 # Run from this folder: sby -f coef_readback.sby
 [options]
 mode bmc
@@ -20,7 +19,7 @@ depth 15
 smtbmc yices
 
 [script]
-read_slang -DLOR_REDUCED -DFORMAL --top lor_lms_formal_top lor_pkg.sv lor_lms_slot_pkg.sv lor_booth_mul.sv lor_lms_adder.sv lor_lms_update.sv lor_lms_lane.sv lor_lms_dfe_lane.sv lor_lms_window.sv lor_lms.sv lor_lms_coef_chk.sv lor_lms_window_chk.sv lor_lms_coef_bind.sv lor_lms_formal_top.sv
+read_slang -DLOR_REDUCED -DFORMAL --top lor_lms_formal_top lor_pkg.sv lor_lms_slot_pkg.sv lor_lms_mul.sv lor_lms_update.sv lor_lms_lane.sv lor_lms_dfe_lane.sv lor_lms_window.sv lor_lms.sv lor_lms_coef_chk.sv lor_lms_window_chk.sv lor_lms_coef_bind.sv lor_lms_formal_top.sv
 prep -top lor_lms_formal_top
 cutpoint lor_lms_update*/w:next_sat
 setattr -unset keep
@@ -28,8 +27,7 @@ setattr -unset keep
 [files]
 ../../rtl/lor_pkg.sv
 ../../rtl/lor_lms_slot_pkg.sv
-../../rtl/lor_booth_mul.sv
-../../rtl/lor_lms_adder.sv
+../../rtl/lor_lms_mul.sv
 ../../rtl/lor_lms_update.sv
 ../../rtl/lor_lms_lane.sv
 ../../rtl/lor_lms_dfe_lane.sv

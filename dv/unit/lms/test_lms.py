@@ -4,7 +4,7 @@ import lorsim
 
 RTL = lorsim.SRC_ROOT / "rtl"
 SOURCES = [RTL / name for name in (
-    "lor_pkg.sv", "lor_lms_slot_pkg.sv", "lor_booth_mul.sv", "lor_lms_adder.sv", "lor_lms_update.sv",
+    "lor_pkg.sv", "lor_lms_slot_pkg.sv", "lor_lms_mul.sv", "lor_lms_update.sv",
     "lor_lms_lane.sv", "lor_lms_dfe_lane.sv", "lor_lms_window.sv", "lor_lms.sv",
     "chk/lor_chk_reset_seen.sv", "chk/lor_lms_chk.sv", "chk/lor_lms_coef_chk.sv",
     "chk/lor_lms_window_chk.sv", "chk/lor_lms_bind.sv", "chk/lor_lms_coef_bind.sv")]
