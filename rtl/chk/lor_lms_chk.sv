@@ -248,33 +248,34 @@ module lor_lms_chk
   // Restart clear
   // The round that starts with the first phase-0 window after window W + 3 of
   // the restart writes 0 to every tap that is not fixed. For that window R the
-  // wait loaded at the edge that ends W is R - W - 2 = 5 - ((W + 3) mod 4).
-  localparam int unsigned ClearWaitW = 3;
+  // start bit set at the edge that ends W is R - W - 2 = 5 - ((W + 3) mod 4).
+  // Every restart sets its own bit, because a second restart can come before
+  // the clear round of the first one.
+  localparam int unsigned ClearStartW = SymsPerRound + 2;
   localparam int unsigned ClearMargin = 3;
 
-  logic clear_armed_q;
-  logic [ClearWaitW-1:0] clear_wait_q;
+  logic [ClearStartW-1:0] clear_start_q;
+  logic [ClearStartW-1:0] clear_start_mark;
   logic [2:0] clear_left_q;
   logic clear_now;
 
+  always_comb begin
+    clear_start_mark = '0;
+    if (seq_lms_restart_i) begin
+      clear_start_mark[SymsPerRound+1-int'(PhaseW'(tb_i.phase+PhaseW'(ClearMargin)))] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_armed_q <= 1'b0;
-      clear_wait_q  <= '0;
+      clear_start_q <= '0;
       clear_left_q  <= '0;
     end else if (tb_i.run && tb_i.win_edge) begin
-      if (clear_left_q != '0) begin
+      clear_start_q <= (clear_start_q >> 1) | clear_start_mark;
+      if (clear_start_q[0]) begin
+        clear_left_q <= 3'(SymsPerRound);
+      end else if (clear_left_q != '0) begin
         clear_left_q <= clear_left_q - 1'b1;
-      end
-      if (seq_lms_restart_i) begin
-        clear_armed_q <= 1'b1;
-        clear_wait_q <= ClearWaitW'(SymsPerRound + 1) -
-            ClearWaitW'(PhaseW'(tb_i.phase + PhaseW'(ClearMargin)));
-      end else if (clear_armed_q && clear_wait_q == '0) begin
-        clear_armed_q <= 1'b0;
-        clear_left_q  <= 3'(SymsPerRound);
-      end else if (clear_armed_q) begin
-        clear_wait_q <= clear_wait_q - 1'b1;
       end
     end
   end
