@@ -56,8 +56,9 @@ module lor_canc_core
   );
   localparam int unsigned NumRows = 2 * NumLanes + 1;
 
-  // Lane register plus the three tree stages
-  localparam int unsigned PipeDepth = 4;
+  // The three tree stages. The estimate is held in the same windows for any
+  // depth from two to four, because the total waits for the window edge.
+  localparam int unsigned PipeDepth = 3;
   localparam int unsigned FirstSlot = PipeDepth % SlotsPerSym;
 
   function automatic int unsigned lane_taps(int unsigned lane);
@@ -88,6 +89,7 @@ module lor_canc_core
   logic [NumLanes-1:0][CoefW-1:0] lane_coef;
   logic [NumLanes-1:0][SlotsPerSym-1:0][CoefW-1:0] lane_regs;
   logic [NumLanes-1:0][SlotsPerSym-1:0][CoefW-1:0] lane_shift_coef;
+  logic [NumLanes-1:0] lane_shift;
   logic shift;
   logic [NumRows-1:0][SlotSumW-1:0] rows;
 
@@ -130,7 +132,7 @@ module lor_canc_core
         .slot_i(tb_i.slot),
         .tx_i(lane_tx),
         .wen_i(lane_wen),
-        .shift_i(shift),
+        .shift_i(lane_shift[lane]),
         .shift_coef_i(lane_shift_coef[lane]),
         .wdata_i(lms_coef_i[LmsLane]),
         .coef_o(lane_coef[lane]),
@@ -149,6 +151,8 @@ module lor_canc_core
   realign_t [ShiftStages-1:0] realign_q;
   realign_t realign_due;
 
+  // Kept apart from the other cancellers' copies to limit the fanout
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       realign_q <= '0;
@@ -249,10 +253,29 @@ module lor_canc_core
     end
   end
 
+  // Every lane has its own copy of the shift controls, because one register
+  // cannot drive all tap registers. The copies are loaded in slot 1 for the
+  // window edge in slot 2.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_shift
+    logic shift_q;
+    logic forward_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shift_q   <= 1'b0;
+        forward_q <= 1'b0;
+      end else begin
+        shift_q   <= realign_due.valid && (tb_i.slot == SlotW'(SlotsPerSym - 2));
+        forward_q <= realign_due.forward;
+      end
+    end
+
+    assign lane_shift[lane] = shift_q;
+
     for (genvar s = 0; s < SlotsPerSym; s++) begin : gen_slot_shift
       if (SlotsPerSym * lane + s < NumTaps) begin : gen_present
-        assign lane_shift_coef[lane][s] = realign_due.forward ?
+        assign lane_shift_coef[lane][s] = forward_q ?
             forward_coef[SlotsPerSym*lane+s] : backward_coef[SlotsPerSym*lane+s];
       end else begin : gen_absent
         assign lane_shift_coef[lane][s] = '0;
@@ -275,7 +298,7 @@ module lor_canc_core
     assign lms_coef_o[lms_lane] = candidates[tb_i.phase];
   end
 
-  // The product, tree and accumulator registers have no reset, so the total is
+  // The tree and accumulator registers have no reset, so the total is
   // not taken until they hold values computed after reset.
   logic [PipeDepth-1:0] valid_q;
 

@@ -2,10 +2,10 @@
 //
 // The lane holds the full registers of up to three taps, one per slot. In each
 // cycle it multiplies the stated bits of the current slot's tap by that tap's
-// transmit word and registers the product as two rows whose plain sum is the
-// exact product, so the compressor tree can treat them as ordinary integers.
-// At a realignment shift every register loads the neighbour value that the
-// core hands it.
+// transmit word and hands the product to the compressor tree as two rows whose
+// plain sum is the exact product, so the tree can treat them as ordinary
+// integers. At a realignment shift every register loads the neighbour value
+// that the core hands it.
 module lor_canc_lane
   import lor_pkg::*;
 #(
@@ -118,9 +118,7 @@ module lor_canc_lane
   assign prod_top = mul_sum[ProdW-1-:3] + mul_carry[ProdW-1-:3];
 
   // Product rows
-  always_ff @(posedge clk_i) begin
-    prod_high_o <= {prod_top, mul_sum[LowW-1:0]};
-    prod_low_o  <= mul_carry[LowW-1:0];
-  end
+  assign prod_high_o = {prod_top, mul_sum[LowW-1:0]};
+  assign prod_low_o = mul_carry[LowW-1:0];
 
 endmodule

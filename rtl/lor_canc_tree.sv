@@ -37,9 +37,9 @@ module lor_canc_tree #(
 
   localparam int unsigned NumLevels = count_levels();
 
-  // The first stage takes two thirds of the levels, where the row count drops
-  // fastest, so the middle register stays small.
-  localparam int unsigned SplitLevel = (2 * NumLevels + 2) / 3;
+  // The rows come straight from the lane multipliers, so the first stage
+  // takes only half of the levels.
+  localparam int unsigned SplitLevel = NumLevels / 2;
   localparam int unsigned MidRows = rows_at(SplitLevel);
   localparam int unsigned LastRows = rows_at(NumLevels);
 

@@ -65,8 +65,8 @@ module lor_canc_chk
   endfunction
 
   // Cycles since reset, so unreset pipeline registers are checked once filled.
-  // The accumulator is exact from its first restart on filled data, which is
-  // at most seven cycles after reset.
+  // The accumulator is exact after its first restart on filled data, which is
+  // at most six cycles after reset.
   logic [2:0] age_q;
   logic [2:0] age;
 
@@ -239,26 +239,23 @@ module lor_canc_chk
     end
 
     // The two product rows add up to the exact product
-    longint prod_q;
     longint row_value;
-
-    always_ff @(posedge clk_i) prod_q <= lane_prod[lane];
 
     assign row_value = longint'($signed(
         gen_lane[lane].prod_high
     )) + longint'(gen_lane[lane].prod_low);
 
     a_lane_rows :
-    assert property (@(posedge clk_i) disable iff (in_reset) age >= 3'd1 |-> row_value == prod_q)
-    else $error("%m: product rows %0d, exact %0d", row_value, prod_q);
+    assert property (@(posedge clk_i) disable iff (in_reset) row_value == lane_prod[lane])
+    else $error("%m: product rows %0d, exact %0d", row_value, lane_prod[lane]);
   end
 
   // Exact slot and window sums
   longint slot_exact;
   longint window_exact;
   longint running_q;
-  longint slot_delay_q  [1:4];
-  longint window_delay_q[1:5];
+  longint slot_delay_q  [1:3];
+  longint window_delay_q[1:4];
 
   always_comb begin
     slot_exact = 0;
@@ -270,8 +267,8 @@ module lor_canc_chk
     running_q <= window_exact;
     slot_delay_q[1] <= slot_exact;
     window_delay_q[1] <= window_exact;
-    for (int i = 2; i <= 4; i++) slot_delay_q[i] <= slot_delay_q[i-1];
-    for (int i = 2; i <= 5; i++) window_delay_q[i] <= window_delay_q[i-1];
+    for (int i = 2; i <= 3; i++) slot_delay_q[i] <= slot_delay_q[i-1];
+    for (int i = 2; i <= 4; i++) window_delay_q[i] <= window_delay_q[i-1];
   end
 
   // Tree stages, final add and accumulator against the exact sums
@@ -305,23 +302,23 @@ module lor_canc_chk
 
   a_tree_mid :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      age >= 3'd2 |-> mid_value == slot_delay_q[2])
-  else $error("%m: tree middle stage %0d, exact %0d", mid_value, slot_delay_q[2]);
+      age >= 3'd1 |-> mid_value == slot_delay_q[1])
+  else $error("%m: tree middle stage %0d, exact %0d", mid_value, slot_delay_q[1]);
 
   a_tree_last :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      age >= 3'd3 |-> last_value == slot_delay_q[3])
-  else $error("%m: tree last stage %0d, exact %0d", last_value, slot_delay_q[3]);
+      age >= 3'd2 |-> last_value == slot_delay_q[2])
+  else $error("%m: tree last stage %0d, exact %0d", last_value, slot_delay_q[2]);
 
   a_tree_sum :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      age >= 3'd4 |-> cpa_value == slot_delay_q[4])
-  else $error("%m: slot sum %0d, exact %0d", cpa_value, slot_delay_q[4]);
+      age >= 3'd3 |-> cpa_value == slot_delay_q[3])
+  else $error("%m: slot sum %0d, exact %0d", cpa_value, slot_delay_q[3]);
 
   a_acc :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      age == 3'd7 |-> acc_value == window_delay_q[5])
-  else $error("%m: accumulator %0d, exact %0d", acc_value, window_delay_q[5]);
+      age >= 3'd6 |-> acc_value == window_delay_q[4])
+  else $error("%m: accumulator %0d, exact %0d", acc_value, window_delay_q[4]);
 
   // Estimate of window n, compared in window n + 4
   longint window_q[1:LatEst];
