@@ -12,6 +12,7 @@ rtl/chk/lor_mon_diag_chk.sv
 rtl/chk/lor_rxfront_chk.sv
 rtl/chk/lor_seq_chk.sv
 rtl/chk/lor_slicer_chk.sv
+rtl/chk/lor_slicer_realign_chk.sv
 rtl/chk/lor_ted_chk.sv
 rtl/chk/lor_afe_if_bind.sv
 rtl/chk/lor_csr_bind.sv
@@ -24,4 +25,5 @@ rtl/chk/lor_mon_diag_bind.sv
 rtl/chk/lor_rxfront_bind.sv
 rtl/chk/lor_seq_bind.sv
 rtl/chk/lor_slicer_bind.sv
+rtl/chk/lor_slicer_realign_bind.sv
 rtl/chk/lor_ted_bind.sv

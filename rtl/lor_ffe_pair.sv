@@ -26,7 +26,6 @@ module lor_ffe_pair
 );
 
   localparam int unsigned TapW = $clog2(FfeTaps);
-  localparam int unsigned CoefOpW = FfeSumW - FfeInW;
   localparam int unsigned Class1Base = FfeClass0Taps;
   localparam int unsigned Class2Base = FfeClass0Taps + FfeClass1Taps;
   localparam int unsigned EchoClass0 = ec_class_size(0);
@@ -202,7 +201,6 @@ module lor_ffe_pair
   end
 
   // Lanes and window sum
-  logic [FfeLanes-1:0][CoefOpW-1:0] lane_a;
   // The FFE keeps no product of its own
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FfeLanes-1:0][FfeSumW-1:0] prod_sum_q;
@@ -212,19 +210,16 @@ module lor_ffe_pair
   logic [FfeSumW-1:0] acc_carry_q;
   logic first_class;
 
-  for (genvar l = 0; l < FfeLanes; l++) begin : g_lane
-    assign lane_a[l] = CoefOpW'(signed'(lane_coef[l]));
-  end
-
   lor_booth_lanes #(
       .Lanes(FfeLanes),
-      .AW(CoefOpW),
-      .BW(FfeInW)
+      .AW(FfeW),
+      .BW(FfeInW),
+      .SumW(FfeSumW)
   ) u_lanes (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slot_i(tb_i.slot),
-      .a_i(lane_a),
+      .a_i(lane_coef),
       .b_i(lane_x),
       .prod_sum_o(prod_sum_q),
       .prod_carry_o(prod_carry_q),

@@ -15,6 +15,7 @@ rtl/lor_csr_window.sv
 rtl/lor_csr.sv
 rtl/lor_ec.sv
 rtl/lor_ffe.sv
+rtl/lor_ffe_booth.sv
 rtl/lor_ffe_csa.sv
 rtl/lor_ffe_pair.sv
 rtl/lor_lms.sv

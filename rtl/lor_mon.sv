@@ -14,13 +14,13 @@ module lor_mon
     input logic clk_i,
     input logic rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the MSE fields, the errors and the realignment valid are used here
+    // Only the MSE fields and the errors are used here
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     input loop_ctrl_t seq_mon_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
-    input realign_t ted_mon_realign_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic slc_mon_realign_block_i,
     input logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] ec_mon_coef_i,
     output logic [NumPairs-1:0][31:0] mon_csr_mse_o,
     output logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o,
@@ -49,32 +49,6 @@ module lor_mon
   assign square_load = tb_i.run & (tb_i.slot == 2'd0);
   assign low_load = tb_i.run & (tb_i.slot == 2'd1);
 
-  // Realignment block over the same windows as the qualify, C + 2 to C + 44
-  // of a realignment held in window C. The valid bit waits one window and
-  // then loads the window count.
-  localparam int unsigned BlockWindows = RealignBlockBefore + RealignBlockAfter + 1;
-  localparam int unsigned BlockCountW = $clog2(BlockWindows + 1);
-
-  logic realign_delay_q;
-  logic [BlockCountW-1:0] realign_count_q;
-  logic realign_block;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      realign_delay_q <= 1'b0;
-      realign_count_q <= '0;
-    end else if (window_load) begin
-      realign_delay_q <= ted_mon_realign_i.valid;
-      if (realign_delay_q) begin
-        realign_count_q <= BlockCountW'(BlockWindows);
-      end else if (realign_count_q != '0) begin
-        realign_count_q <= realign_count_q - 1'b1;
-      end
-    end
-  end
-
-  assign realign_block = realign_count_q != '0;
-
   logic [NumPairs-1:0] impulse_seen;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -83,7 +57,7 @@ module lor_mon
     logic [MseAccW-1:0] acc_q;
 
     assign err = slc_mon_out_s9_i[p].err;
-    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & ~realign_block;
+    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & ~slc_mon_realign_block_i;
 
     // Squared error and leak term
     logic [SumW-1:0] square_sum;

@@ -67,8 +67,13 @@ module lor_slc_pair
 
   // Taps 2 to 24 against a(n-2) .. a(n-24), one cycle ahead of the slice.
   // A negated tap is its complement plus one, and the ones enter as rows of
-  // their own. The last row is the rounding half of rnd(P, 2), which both
-  // candidates share.
+  // their own. Each tap row is kept at the tap width with its sign bit
+  // inverted, which adds 2^13, and the last row takes those offsets off again
+  // together with the rounding half of rnd(P, 2) that both candidates share.
+  localparam longint TapOffset = longint'(1) <<< (DfeW - 1);
+  localparam longint LookOffsets = longint'(DfeTaps) * TapOffset - TapOffset;
+  localparam logic [DfeSumW-1:0] LookBias = DfeSumW'((longint'(1) <<< (DfeFracW - 1)) - LookOffsets);
+
   logic [LookRows-1:0][DfeSumW-1:0] look_rows;
   logic [DfeSumW-1:0] look_sum;
   logic [DfeSumW-1:0] look_carry;
@@ -77,11 +82,13 @@ module lor_slc_pair
   logic [DfeW-1:0] first_tap_q;
 
   always_comb begin
+    logic [DfeW-1:0] biased_tap;
     for (int unsigned k = 2; k <= DfeTaps; k++) begin
-      look_rows[2*(k-2)]   = DfeSumW'(signed'(dfe_slc_tap_i[k-1])) ^ {DfeSumW{sign_hist_q[k-2]}};
+      biased_tap = dfe_slc_tap_i[k-1] ^ {DfeW{sign_hist_q[k-2]}} ^ DfeW'(TapOffset);
+      look_rows[2*(k-2)] = DfeSumW'(biased_tap);
       look_rows[2*(k-2)+1] = DfeSumW'(sign_hist_q[k-2]);
     end
-    look_rows[LookRows-1] = DfeSumW'(1) << (DfeFracW - 1);
+    look_rows[LookRows-1] = LookBias;
   end
 
   lor_ffe_csa #(
@@ -117,8 +124,8 @@ module lor_slc_pair
   logic [DfeSumW-1:0] plus_total;
   logic [DfeSumW-1:0] minus_total;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ZW-1:0] dfe_plus_q;
-  logic signed [ZW-1:0] dfe_minus_q;
+  logic sign_next;
+  logic signed [ZW-1:0] dfe_q;
 
   lor_ffe_csa #(
       .Rows (3),
@@ -142,21 +149,27 @@ module lor_slc_pair
   assign plus_total  = plus_sum + plus_carry;
   assign minus_total = minus_sum + {minus_carry[DfeSumW-1:1], 1'b1};
 
+  // The candidate is picked with the decision that enters the history at
+  // the same edge
+  always_comb begin
+    unique case (seq_slc_mode_i)
+      SlcData: sign_next = sign_hist_q[0];
+      SlcTraining: sign_next = out_d.sign;
+      default: sign_next = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dfe_plus_q  <= '0;
-      dfe_minus_q <= '0;
+      dfe_q <= '0;
     end else if (tb_win_edge_i) begin
-      dfe_plus_q  <= plus_total[DfeSumW-1:DfeFracW];
-      dfe_minus_q <= minus_total[DfeSumW-1:DfeFracW];
+      dfe_q <= sign_next ? minus_total[DfeSumW-1:DfeFracW] : plus_total[DfeSumW-1:DfeFracW];
     end
   end
 
   // Training slice
   logic signed [ZW-1:0] soft_ext;
-  logic signed [ZW-1:0] z_plus_q;
-  logic signed [ZW-1:0] z_minus_q;
-  logic signed [ZW-1:0] z;
+  logic signed [ZW-1:0] z_q;
   logic signed [ZW:0] train_err;
   logic train_sign_q;
   logic [SoftW-1:0] train_soft_q;
@@ -166,17 +179,14 @@ module lor_slc_pair
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      z_plus_q  <= '0;
-      z_minus_q <= '0;
+      z_q <= '0;
     end else if (tb_slot_i == SlotW'(0)) begin
-      z_plus_q  <= soft_ext - dfe_plus_q;
-      z_minus_q <= soft_ext - dfe_minus_q;
+      z_q <= soft_ext - dfe_q;
     end
   end
 
-  assign z = sign_hist_q[0] ? z_minus_q : z_plus_q;
-  assign train_err = z[ZW-1] ? (ZW + 1)'(z) + (ZW + 1)'(Pam2Level) :
-      (ZW + 1)'(z) - (ZW + 1)'(Pam2Level);
+  assign train_err = z_q[ZW-1] ? (ZW + 1)'(z_q) + (ZW + 1)'(Pam2Level) :
+      (ZW + 1)'(z_q) - (ZW + 1)'(Pam2Level);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,8 +194,8 @@ module lor_slc_pair
       train_soft_q <= '0;
       train_err_q  <= '0;
     end else if (tb_slot_i == SlotW'(1)) begin
-      train_sign_q <= z[ZW-1];
-      train_soft_q <= sat_soft(32'(z));
+      train_sign_q <= z_q[ZW-1];
+      train_soft_q <= sat_soft(32'(z_q));
       train_err_q  <= sat_soft(32'(train_err));
     end
   end

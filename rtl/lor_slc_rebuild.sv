@@ -19,7 +19,6 @@ module lor_slc_rebuild
 );
 
   localparam int unsigned Lanes = DfeTaps / SlotsPerSym;
-  localparam int unsigned SampleOpW = SumW - DfeW;
   localparam int unsigned CloseRows = 5;
 
   // Lane operands, tap k = Lanes * slot + lane + 1
@@ -42,7 +41,6 @@ module lor_slc_rebuild
   end
 
   // Lanes and look-ahead sum of taps 2 to 24
-  logic [Lanes-1:0][SampleOpW-1:0] lane_a;
   // Only the products of lane 0 are read here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0][SumW-1:0] prod_sum_q;
@@ -52,21 +50,18 @@ module lor_slc_rebuild
   logic [SumW-1:0] acc_carry_q;
   logic first_slot;
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    assign lane_a[l] = SampleOpW'(signed'(lane_x[l]));
-  end
-
   // Lane 0 spends its slot-0 product on tap 1, which closes the loop below
   lor_booth_lanes #(
       .Lanes(Lanes),
-      .AW(SampleOpW),
+      .AW(SoftW),
       .BW(DfeW),
+      .SumW(SumW),
       .SkipFirst(Lanes'(1))
   ) u_lanes (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .slot_i(tb_slot_i),
-      .a_i(lane_a),
+      .a_i(lane_x),
       .b_i(lane_tap),
       .prod_sum_o(prod_sum_q),
       .prod_carry_o(prod_carry_q),

@@ -23,6 +23,7 @@ module lor_slicer
     input logic [NumPairs-1:0] rxf_slc_clip_block_i,
     output slicer_out_t [NumPairs-1:0] slc_all_out_s9_o,
     output logic [NumPairs-1:0] slc_all_qualify_o,
+    output logic slc_mon_realign_block_o,
     output logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9_o,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_i,
@@ -116,7 +117,8 @@ module lor_slicer
 
   // Realignment block
   // Qualify drops in windows C + 2 to C + 44 of a realignment held in window
-  // C. The valid bit is delayed to C + 1 and then loads the window count.
+  // C, and the monitor skips the errors of the same windows. The valid bit is
+  // delayed to C + 1 and then loads the window count.
   localparam int unsigned BlockLead = RealignShiftDelay - RealignBlockBefore;
   localparam int unsigned BlockDelayW = BlockLead - 1;
   localparam int unsigned BlockWindows = RealignBlockBefore + RealignBlockAfter + 1;
@@ -141,6 +143,7 @@ module lor_slicer
   end
 
   assign realign_block = realign_count_q != '0;
+  assign slc_mon_realign_block_o = realign_block;
 
   // DFE tap registers
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_q;

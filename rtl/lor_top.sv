@@ -88,6 +88,7 @@ module lor_top
 
   slicer_out_t [NumPairs-1:0] slc_all_out_s9;
   logic [NumPairs-1:0] slc_all_qualify;
+  logic slc_mon_realign_block;
   logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9;
 
   seq_state_e seq_all_state_q;
@@ -219,6 +220,7 @@ module lor_top
       .rxf_slc_clip_block_i(rxf_slc_clip_block_q),
       .slc_all_out_s9_o(slc_all_out_s9),
       .slc_all_qualify_o(slc_all_qualify),
+      .slc_mon_realign_block_o(slc_mon_realign_block),
       .slc_lms_dec_hist_s9_o(slc_lms_dec_hist_s9),
       .slc_lms_coef_o(slc_lms_coef),
       .lms_slc_coef_i(lms_slc_coef),
@@ -317,7 +319,7 @@ module lor_top
       .cfg_i(csr_all_cfg_q),
       .seq_mon_loop_i(seq_all_loop_q),
       .slc_mon_out_s9_i(slc_all_out_s9),
-      .ted_mon_realign_i(ted_all_realign_q),
+      .slc_mon_realign_block_i(slc_mon_realign_block),
       .ec_mon_coef_i(ec_lms_coef),
       .mon_csr_mse_o(mon_csr_mse_q),
       .mon_csr_impulse_count_o(mon_csr_impulse_count_q),

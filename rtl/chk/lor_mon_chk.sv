@@ -10,7 +10,7 @@ module lor_mon_chk
     input csr_cfg_t cfg_i,
     input loop_ctrl_t seq_mon_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
-    input realign_t ted_mon_realign_i,
+    input logic slc_mon_realign_block_i,
     input logic [NumPairs-1:0][31:0] mon_csr_mse_o,
     input logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o,
     input logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_o,
@@ -53,35 +53,6 @@ module lor_mon_chk
     return (value < 0) ? 0 : value;
   endfunction
 
-  // Windows since the last two realignments. Errors held from C + 2 to C + 44
-  // of either one are skipped, and two are enough because realignments are at
-  // least CrossHold + 1 windows apart.
-  localparam int unsigned BlockFirst = RealignShiftDelay - RealignBlockBefore;
-  localparam int unsigned BlockLast = RealignShiftDelay + RealignBlockAfter;
-  localparam int unsigned SinceMax = 1023;
-
-  int unsigned since_last_q;
-  int unsigned since_prev_q;
-  logic realign_block;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_last_q <= SinceMax;
-      since_prev_q <= SinceMax;
-    end else if (window_load) begin
-      if (ted_mon_realign_i.valid) begin
-        since_last_q <= 1;
-        since_prev_q <= (since_last_q < SinceMax) ? since_last_q + 1 : SinceMax;
-      end else begin
-        if (since_last_q < SinceMax) since_last_q <= since_last_q + 1;
-        if (since_prev_q < SinceMax) since_prev_q <= since_prev_q + 1;
-      end
-    end
-  end
-
-  assign realign_block = (since_last_q >= BlockFirst && since_last_q <= BlockLast) ||
-      (since_prev_q >= BlockFirst && since_prev_q <= BlockLast);
-
   logic [NumPairs-1:0] impulse_seen;
 
   // Reference sums kept in plain integer arithmetic. The expected counts are
@@ -96,7 +67,7 @@ module lor_mon_chk
     longint count_q;
     logic   update;
 
-    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & !realign_block;
+    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & !slc_mon_realign_block_i;
 
     always_comb begin
       err   = longint'($signed(slc_mon_out_s9_i[p].err));

@@ -84,8 +84,8 @@ class MonRun:
                 for p in range(NUM_PAIRS)]
         self.dut.slc_mon_out_s9_i.value = slicer_word(outs)
         self.dut.seq_mon_loop_i.value = loop_word(mse=now["enable"])
-        # realign_t is {valid, forward, restore}
-        self.dut.ted_mon_realign_i.value = now["realign"] << 2
+        # The slicer raises the block bit in windows C + 2 to C + 44
+        self.dut.slc_mon_realign_block_i.value = int(self.model.blocked(self.bench.window))
 
     def sample(self):
         mse = int(self.dut.mon_csr_mse_o.value)

@@ -4,7 +4,7 @@ import lorsim
 
 HERE = lorsim.DV / "unit" / "ffe"
 RTL = lorsim.SRC_ROOT / "rtl"
-SOURCES = [RTL / "lor_pkg.sv", RTL / "lor_booth_mul.sv", RTL / "lor_ffe_csa.sv",
+SOURCES = [RTL / "lor_pkg.sv", RTL / "lor_ffe_booth.sv", RTL / "lor_ffe_csa.sv",
            RTL / "lor_booth_lanes.sv", RTL / "lor_ffe_pair.sv", RTL / "lor_ffe.sv",
            RTL / "chk" / "lor_chk_reset_seen.sv", RTL / "chk" / "lor_ffe_chk.sv",
            RTL / "chk" / "lor_ffe_bind.sv", HERE / "tb_ffe.sv"]

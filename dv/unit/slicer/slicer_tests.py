@@ -130,6 +130,9 @@ class Bench:
         values = {port: int(getattr(dut, port).value) for _, port, _ in FIELDS}
         hist = int(dut.dec_hist_o.value)
         qualify = int(dut.qualify_o.value)
+        blocked = realign_blocked(window, sc.realignments)
+        self.compare(f"window {window} slc_mon_realign_block", int(blocked),
+                     int(dut.realign_block_o.value))
         for p in range(NUM_PAIRS):
             exp = expected[p]
             for key, port, width in FIELDS:
@@ -137,7 +140,6 @@ class Bench:
                 self.compare(f"window {window} pair {p} {key}", exp[key], seen)
             seen_hist = [(hist >> (p * DFE_TAPS + k)) & 1 for k in range(DFE_TAPS)]
             self.compare(f"window {window} pair {p} dec_hist", exp["dec_hist"], seen_hist)
-            blocked = realign_blocked(window, sc.realignments)
             exp_q = (exp["qualify"] & (1 - sc.clip[window][p]) & (1 - sc.hold[window]) &
                      (1 - blocked))
             self.compare(f"window {window} pair {p} slc_all_qualify", exp_q, (qualify >> p) & 1)
