@@ -570,19 +570,38 @@ started to rise. The previous error ``e_r(n - 1)`` carries the precursor of
 symbol ``n`` and none of the postcursors that the DFE removes, so we correlate
 it with the sign of the current symbol. With ``n = T - 9``:
 
-``ted[T] = 2^7 TED_CTRL.TARGET - 2^9 sg(x_r(n)) e_r(n - 1)`` (28 bits),
+``ted[T] = 2^7 TED_CTRL.TARGET - 2^9 sg(x_r(n)) e_r(n - 1)``
 
-where ``sg(x)`` is +1 for ``x >= 0`` and -1 otherwise, and ``x`` is the
-training decision ``512 a``, the rebuilt data symbol or 0 in residual mode.
-Both terms use the ``CTRL.REF_PAIR`` held in window ``T``. The unit keeps the
-previous error of every pair, so after a change of reference pair the first
-detector value already pairs the new pair's symbol with its own error.
-``TARGET`` is unsigned. The mean of ``sg(x) e(n - 1)`` is 512 times the
-precursor in units of the cursor, both in training (``|x| = 512``) and in data
-mode (the precoded symbol has a mean magnitude of 512), so the loop settles
-where the precursor is ``TARGET / 2048`` of the cursor in either mode. The
-value fits 24 bits and is sign-extended. A later phase raises the precursor
-and lowers ``ted``.
+when index ``n`` of pair ``r`` is sliced in residual or training mode, where
+``sg(x)`` is +1 for ``x >= 0`` and -1 otherwise, and ``x`` is the training
+decision ``512 a`` or 0 in residual mode. When index ``n`` is sliced in data
+mode, the slicer's unreduced decision ``v_r(n)`` takes the place of the
+symbol:
+
+``ted[T] = 2^7 TED_CTRL.TARGET - rs(3 v_r(n) e_r(n - 1), 2)``.
+
+Both forms use the ``CTRL.REF_PAIR`` held in window ``T`` and the slicer mode
+of index ``n`` on that pair. The unit keeps the previous error of every pair,
+so after a change of reference pair the first detector value already pairs
+the new pair's symbol with its own error. ``TARGET`` is unsigned. In training
+the mean of ``sg(x) e(n - 1)`` is 512 times the precursor in units of the
+cursor (``|x| = 512``). In data mode ``v(n)`` is the precoded symbol ``x(n)``
+plus the precoder's feedback sum, which does not depend on ``x(n)``, and
+``x(n)`` is uniform over ``[-1024, 1024)``, so ``3/4 v(n) e(n - 1)`` has the
+same mean and the loop settles where the precursor is ``TARGET / 2048`` of the
+cursor in either mode. ``ted`` fits 28 bits and is sign-extended (the
+data-mode product needs 27 bits only next to the switch, where ``e(n - 1)`` is
+still a training error). A later phase raises the precursor and lowers
+``ted``.
+
+We do not use the rebuilt data symbol here, although its sign would do in
+principle. The rebuild runs through ``1 / (1 + B(z))``, and when the reference
+pair's feedback taps are not minimum phase a single decision error grows
+without bound. On the 100 m channel the reference pair's first feedback tap
+is about 1.3 times the cursor (the phase sits 0.67 UI before the pulse peak),
+so after the first error the sign of ``x`` no longer follows the partner, the
+detector sees only its ``TARGET`` term and the loop walks away from the frozen
+precoder.
 The loop runs while enabled (the sequencer state has reached
 ``LOOP_START.TED``), released (below) and ``Q_r[T]`` is set:
 
@@ -1104,9 +1123,23 @@ The register that leaves the line (the last tap forward, tap 0 backward) is
 kept as the end guard of the canceller. The place that empties (tap 0
 forward, the last tap backward) takes the end guard when the realignment
 restores and 0 otherwise. A realignment *restores* when the previous one went
-the other way and no start-up restart came between them, so a crossing
-straight back returns every coefficient exactly. ``lor_ted`` sends the
-direction and the restore flag with the realignment.
+the other way, no start-up restart came between them and the restore timer is
+below 1023 in the window that takes the crossing, so a crossing straight back
+returns every coefficient exactly. The restore timer is held at 0 in window
+``C`` of every realignment and counts up by one in every enabled window,
+saturating at 1023. Reset and a start-up restart set it to 1023, and it keeps
+its value while the loop is disabled. ``lor_ted`` sends the direction and the
+restore flag with the realignment.
+
+The timer keeps a stale guard out of the line. The guards do not adapt, so a
+guard taken in training can be far from the tap it would replace when a
+data-mode crossing comes thousands of windows later. On the 1 m channel a
+guard taken in the FFE phase was about 1,500 off in echo tap 0, whose true
+value after a forward realignment is close to 0, and restoring it raised the
+residual echo of every pair from about 3 to about 11 ADC LSB rms. A crossing
+straight back takes the 18 hold windows and a walk of about
+``2 (DEADBAND + 17)`` codes, well inside the timer before acquisition and with
+``SLEW`` up to about 24 after it.
 
 Adaptation around a realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -192,6 +192,9 @@ package lor_pkg;
   // ever has two realignments in flight
   localparam int unsigned CrossHold = RealignOutputDelay + 1;
   localparam int unsigned CrossHoldW = 5;
+  // A crossing back restores only this many enabled windows after the last one
+  localparam int unsigned RestoreTimerW = 10;
+  localparam int unsigned RestoreTimerMax = 2 ** RestoreTimerW - 1;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 

@@ -1,7 +1,8 @@
 // Timing loop
 //
 // We run the detector on the reference pair only. It correlates the previous
-// slicer error with the sign of the current symbol against a programmable
+// slicer error with the sign of the current training symbol, or in data mode
+// with three quarters of the unreduced decision, against a programmable
 // first-precursor target, so the postcursor ISI that the DFE removes never
 // enters it. A proportional and integral loop feeds a 28-bit phase accumulator
 // whose bits 23 to 14 go to the AFE in the slave role, and a detector value
@@ -73,42 +74,107 @@ module lor_ted
   assign detect_load = tb_i.run & (tb_i.slot == 2'd0);
   assign step_load   = tb_i.run & (tb_i.slot == 2'd1);
 
-  // Reference pair and the previous error of every pair. All four are kept so
-  // that a change of REF_PAIR pairs the new symbol with the new pair's error.
+  // Reference pair, and the previous error and its triple for every pair. All
+  // four are kept so that a change of REF_PAIR pairs the new symbol with the
+  // new pair's error. The triple is formed a window ahead, off the data path.
+  localparam int unsigned TripleW = ErrW + 2;
+  localparam int unsigned DetectW = TripleW + SoftW;
+  localparam int unsigned DataShift = 2;
+  localparam int unsigned TrainShift = ErrShift + DataShift;
+
   logic [PairIdxW-1:0] ref_pair;
   logic [NumPairs-1:0][ErrW-1:0] err_prev_q;
-  logic signed [ErrW-1:0] err_prev;
-  logic symbol_negative;
+  logic [NumPairs-1:0][TripleW-1:0] err_triple_q;
 
   assign ref_pair = cfg_i.ref_pair;
-  assign err_prev = err_prev_q[ref_pair];
-  assign symbol_negative = slc_ted_out_s9_i[ref_pair].rebuilt[SoftW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_prev_q <= '0;
+      err_prev_q   <= '0;
+      err_triple_q <= '0;
     end else if (window_load) begin
       for (int p = 0; p < NumPairs; p++) begin
         err_prev_q[p] <= slc_ted_out_s9_i[p].err;
+        err_triple_q[p] <= TripleW'(signed'(slc_ted_out_s9_i[p].err)) +
+            (TripleW'(signed'(slc_ted_out_s9_i[p].err)) <<< 1);
       end
     end
   end
 
-  // Detector
-  logic signed [TedW-1:0] target;
-  logic signed [TedW-1:0] err_term;
-  logic signed [TedW-1:0] ted_q;
+  // Detector, slot 0. We form x = 4 ted + (0 to 3) in carry-save form, so
+  // that ted is bits 29 to 2 of the sum. In data mode
+  // x = 2^9 TARGET - 3 v e + 1 + [3 v e < 0], where -floor(y / 4) is taken
+  // as floor((3 - y) / 4) and -(s + c) as ~s + ~c + 2. In the other modes
+  // x = 2^9 TARGET -+ 2^11 e, with -2^11 e as (~e << 11) + 2^11.
+  logic signed [ErrW-1:0] err_prev;
+  logic signed [SoftW-1:0] unreduced;
+  logic data_mode;
+  logic symbol_negative;
+  logic product_negative;
+  logic [DetectW-1:0] target_row;
+  logic [DetectW-1:0] product_sum;
+  logic [DetectW-1:0] product_carry;
+  logic [DetectW-1:0] err_row;
 
-  assign target   = TedW'({cfg_i.ted_target, TargetShift'(0)});
-  assign err_term = TedW'(err_prev) <<< ErrShift;
+  assign err_prev = err_prev_q[ref_pair];
+  assign unreduced = slc_ted_out_s9_i[ref_pair].unreduced;
+  assign data_mode = slc_ted_out_s9_i[ref_pair].dec[0];
+  assign symbol_negative = slc_ted_out_s9_i[ref_pair].sign;
+  assign product_negative = (unreduced[SoftW-1] ^ err_prev[ErrW-1]) & (unreduced != '0) &
+      (err_prev != '0);
+  assign target_row = DetectW'({cfg_i.ted_target, (TargetShift + DataShift)'(0)});
+  assign err_row = DetectW'(signed'(err_prev)) << TrainShift;
+
+  lor_booth_mul #(
+      .AW(TripleW),
+      .BW(SoftW)
+  ) u_product (
+      .a_i(err_triple_q[ref_pair]),
+      .b_i(unreduced),
+      .sum_o(product_sum),
+      .carry_o(product_carry)
+  );
+
+  logic [DetectW-1:0] row_a;
+  logic [DetectW-1:0] row_b;
+  logic [DetectW-1:0] row_c;
+  logic [DetectW-1:0] detect_sum_q;
+  logic [DetectW-1:0] detect_carry_q;
+
+  always_comb begin
+    if (data_mode) begin
+      row_a = target_row | DetectW'(3 + product_negative);
+      row_b = ~product_sum;
+      row_c = ~product_carry;
+    end else if (symbol_negative) begin
+      row_a = target_row;
+      row_b = err_row;
+      row_c = '0;
+    end else begin
+      row_a = target_row;
+      row_b = ~err_row & ~((DetectW'(1) << TrainShift) - 1'b1);
+      row_c = DetectW'(1) << TrainShift;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ted_q <= '0;
+      detect_sum_q   <= '0;
+      detect_carry_q <= '0;
     end else if (detect_load) begin
-      ted_q <= symbol_negative ? target + err_term : target - err_term;
+      detect_sum_q   <= row_a ^ row_b ^ row_c;
+      detect_carry_q <= ((row_a & row_b) | (row_a & row_c) | (row_b & row_c)) << 1;
     end
   end
+
+  // The two bits below ted only carry into it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DetectW-1:0] detect;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [TedW-1:0] ted;
+
+  assign detect = detect_sum_q + detect_carry_q;
+  assign ted = detect[DataShift+:TedW];
 
   // Loop hold. While held the loop does not run, and a reference pair that
   // stays far above the release level is moved by half a symbol every STEP
@@ -186,16 +252,14 @@ module lor_ted
   logic [AcquireW-1:0] acquire_count_q;
   logic acquired_q;
 
-  // Loop steps. The gain shifts and the phase sum sit in slot 1, so slot 2
-  // is left for the loop limit.
+  // Loop steps. The detector sum and the gain shifts sit in slot 1, and the
+  // phase sum, the integrator and the loop limit at the window edge. The
+  // rounding carries of the shifts go in there as adder carries.
   logic signed [TedIntW-1:0] integ_q;
   logic [PhaseAccW-1:0] phase_q;
-  logic signed [TedIntW-1:0] integ_step_q;
-  logic [PhaseAccW-1:0] phase_next_q;
 
   // Every loop shift rounds halves away from zero. A floor would take half an
   // LSB from the integrator in every window and walk the phase early for good.
-  // The rounding carry goes in as an adder carry beside the floor shift.
   logic signed [PhaseAccW-1:0] freq_floor;
   logic freq_carry;
   logic signed [PhaseAccW-1:0] freq_step_q;
@@ -217,32 +281,72 @@ module lor_ted
   logic signed [RoundW-1:0] ted_wide;
   logic signed [TedIntW-1:0] integ_floor;
   logic signed [PhaseAccW-1:0] prop_floor;
-  logic ki_carry;
-  logic kp_carry;
+  logic signed [TedIntW-1:0] integ_floor_q;
+  logic signed [PhaseAccW-1:0] prop_floor_q;
+  logic integ_round_q;
+  logic prop_round_q;
 
-  assign ted_wide = RoundW'(ted_q);
-  assign integ_floor = TedIntW'(ted_q) >>> cfg_i.ted_ki_shift;
-  assign prop_floor = PhaseAccW'(ted_q >>> cfg_i.ted_kp_shift);
-  assign ki_carry = round_carry(ted_wide, cfg_i.ted_ki_shift);
-  assign kp_carry = round_carry(ted_wide, cfg_i.ted_kp_shift);
+  assign ted_wide = RoundW'(ted);
+  assign integ_floor = TedIntW'(ted) >>> cfg_i.ted_ki_shift;
+  assign prop_floor = PhaseAccW'(ted >>> cfg_i.ted_kp_shift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integ_floor_q <= '0;
+      prop_floor_q  <= '0;
+      integ_round_q <= 1'b0;
+      prop_round_q  <= 1'b0;
+    end else if (step_load) begin
+      integ_floor_q <= integ_floor;
+      prop_floor_q  <= prop_floor;
+      integ_round_q <= round_carry(ted_wide, cfg_i.ted_ki_shift);
+      prop_round_q  <= round_carry(ted_wide, cfg_i.ted_kp_shift);
+    end
+  end
+
+  // Phase before the proportional step, and its lead over the follower
+  // without and with the limit, all in slot 1. The lead is read in bits 27
+  // to 14 as a signed position difference.
+  logic signed [FollowW-1:0] limit;
+  logic [PhaseAccW-1:0] phase_base_q;
+  logic [PhaseAccW-1:0] lead_base_q;
+  logic [PhaseAccW-1:0] lead_high_base_q;
+  logic [PhaseAccW-1:0] lead_low_base_q;
+
+  assign limit = FollowW'(cfg_i.ted_deadband) + FollowW'(LimitMargin);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_base_q <= '0;
+      lead_base_q <= '0;
+      lead_high_base_q <= '0;
+      lead_low_base_q <= '0;
+    end else if (step_load) begin
+      phase_base_q <= phase_q + freq_step_q;
+      lead_base_q <= phase_q + freq_step_q - {follow_pos_q, PhaseCodeLsb'(0)};
+      lead_high_base_q <= phase_q + freq_step_q - {follow_pos_q + limit + 1'b1, PhaseCodeLsb'(0)};
+      lead_low_base_q <= phase_q + freq_step_q - {follow_pos_q - limit, PhaseCodeLsb'(0)};
+    end
+  end
 
   // The phase wraps modulo 2^28 on purpose. Its top four bits count whole
   // symbols.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      integ_step_q <= '0;
-      phase_next_q <= '0;
-    end else if (step_load) begin
-      integ_step_q <= integ_floor + TedIntW'(ki_carry);
-      phase_next_q <= phase_q + prop_floor + freq_step_q + PhaseAccW'(kp_carry);
-    end
-  end
+  logic [PhaseAccW-1:0] phase_next;
+  logic [PhaseAccW-1:0] lead;
+  logic [PhaseAccW-1:0] lead_high;
+  logic [PhaseAccW-1:0] lead_low;
+
+  assign phase_next = phase_base_q + prop_floor_q + PhaseAccW'(prop_round_q);
+  assign lead = lead_base_q + prop_floor_q + PhaseAccW'(prop_round_q);
+  assign lead_high = lead_high_base_q + prop_floor_q + PhaseAccW'(prop_round_q);
+  assign lead_low = lead_low_base_q + prop_floor_q + PhaseAccW'(prop_round_q);
 
   // Integrator saturation
   logic signed [  TedIntW:0] integ_sum;
   logic signed [TedIntW-1:0] integ_d;
 
-  assign integ_sum = {integ_q[TedIntW-1], integ_q} + {integ_step_q[TedIntW-1], integ_step_q};
+  assign integ_sum = {integ_q[TedIntW-1], integ_q} + {integ_floor_q[TedIntW-1], integ_floor_q} +
+      (TedIntW + 1)'(integ_round_q);
 
   always_comb begin
     if (integ_sum[TedIntW] != integ_sum[TedIntW-1]) begin
@@ -254,18 +358,16 @@ module lor_ted
 
   // Loop limit, master role only. A loop update is clamped to the follower
   // position plus or minus the limit, and a clamped window keeps the
-  // integrator so that it cannot wind up while the follower catches up.
+  // integrator so that it cannot wind up while the follower catches up. A
+  // lead of either sign cannot wrap once the limit is taken off, so the sign
+  // bits of the three sums decide.
   logic loop_take;
-  logic signed [FollowW-1:0] limit;
-  logic signed [FollowW-1:0] limit_diff;
   logic limit_high;
   logic limit_low;
 
-  assign loop_take = seq_ted_loop_i.ted & slc_ted_qualify_i[ref_pair] & !hold_active;
-  assign limit = FollowW'(cfg_i.ted_deadband) + FollowW'(LimitMargin);
-  assign limit_diff = phase_next_q[PhaseCodeLsb+:FollowW] - follow_pos_q;
-  assign limit_high = cfg_i.role_master & (limit_diff > limit);
-  assign limit_low = cfg_i.role_master & (limit_diff < -limit);
+  assign loop_take  = seq_ted_loop_i.ted & slc_ted_qualify_i[ref_pair] & !hold_active;
+  assign limit_high = cfg_i.role_master & !lead[PhaseAccW-1] & !lead_high[PhaseAccW-1];
+  assign limit_low  = cfg_i.role_master & lead[PhaseAccW-1] & lead_low[PhaseAccW-1];
 
   // Loop filter. Once the master-role phase is acquired the integrator
   // holds, because the partner is loop-timed to us and has no frequency
@@ -285,7 +387,7 @@ module lor_ted
           phase_q <= {follow_pos_q - limit, PhaseCodeLsb'(0)};
         end else begin
           if (!acquired_q) integ_q <= integ_d;
-          phase_q <= phase_next_q;
+          phase_q <= phase_next;
         end
       end else if (hold_step) begin
         phase_q <= phase_q + HalfSymbol;
@@ -440,22 +542,33 @@ module lor_ted
   realign_t realign_q;
   logic last_realign_q;
   logic last_forward_q;
+  logic [RestoreTimerW-1:0] restore_timer_q;
+  logic restore_recent;
+
+  // Guards older than the timer describe an echo that has since moved, so a
+  // late crossing back starts from zero instead of restoring them
+  assign restore_recent = restore_timer_q != RestoreTimerW'(RestoreTimerMax);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       realign_q <= '0;
       last_realign_q <= 1'b0;
       last_forward_q <= 1'b0;
+      restore_timer_q <= RestoreTimerW'(RestoreTimerMax);
     end else if (window_load) begin
       realign_q <= '0;
       if (seq_ted_restart_i) begin
-        last_realign_q <= 1'b0;
+        last_realign_q  <= 1'b0;
+        restore_timer_q <= RestoreTimerW'(RestoreTimerMax);
       end else if (follow_run && step_cross_q) begin
         realign_q.valid <= 1'b1;
         realign_q.forward <= step_up_q;
-        realign_q.restore <= last_realign_q & (last_forward_q != step_up_q);
+        realign_q.restore <= last_realign_q & (last_forward_q != step_up_q) & restore_recent;
         last_realign_q <= 1'b1;
         last_forward_q <= step_up_q;
+        restore_timer_q <= '0;
+      end else if (follow_run && restore_recent) begin
+        restore_timer_q <= restore_timer_q + 1'b1;
       end
     end
   end

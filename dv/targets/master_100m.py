@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Far-end phase step across the symbol boundary in data mode, master role, 100 m, bit-exact model."""
+"""Far-end phase step across the symbol boundary in data mode, master role, bit-exact model."""
 
 import argparse
 import sys
@@ -19,6 +19,8 @@ SCORED = 4_000
 # A slicer that has lost the partner errs on about 15 symbols in 16
 MAX_SYMBOL_ERRORS = 0.05
 RECOVERED_DB = 1.0
+# An approach stops this many codes short of the boundary
+APPROACH_GAP = 16
 MASTER_EXPORT_WINDOWS = 32
 
 
@@ -110,39 +112,60 @@ def errors_at(link, channel, first, count, offsets):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--length", type=float, default=100, help="cable length in metres")
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--direction", choices=("forward", "backward", "nearest"), default="nearest")
     parser.add_argument("--after", type=int, default=30_000, help="data windows after the step")
+    parser.add_argument("--approach", type=int, default=0,
+                        help="drift the far end one code every N windows to near the boundary first")
     args = parser.parse_args()
 
     cfg = loop.make_config(loop.parse_writes(args.writes) + [(loop.regs.CTRL, 1 << 2)])
     model = loop.make_model("fixed", cfg)
-    channel = Channel(length_m=100, seed=args.seed, master=True)
+    channel = Channel(length_m=args.length, seed=args.seed, master=True)
 
     # Up to data mode and past the settle time, then the step
     limit = 400_000 + SETTLE + SCORED
-    stepper = Stepper(model, channel, limit + args.after)
+    stepper = Stepper(model, channel, limit + args.after + (CODES + 64) * args.approach)
     link = stepper.link
     stepper.run(limit, until_data=SETTLE + SCORED)
     if loop.DATA not in link.entered:
         print(f"FAIL: no data mode within {limit:,} windows in the master role")
         return 1
     data = link.entered[loop.DATA]
+    rates_before, offsets = loop.symbol_errors(link, channel, SCORED, skip=SETTLE - 64)
     code = int(link.phase[link.windows - 1])
     up = CODES - code + CROSS_MARGIN
     down = code + 1 + CROSS_MARGIN
     forward = args.direction == "forward" or (args.direction == "nearest" and up <= down)
+
+    # Slow drift to near the boundary, as a cable warming up would give
+    approach_start = link.windows
+    if args.approach:
+        sign = 1 if forward else -1
+        for _ in range(CODES):
+            code = int(link.phase[link.windows - 1])
+            if (CODES - 1 - code if forward else code) <= APPROACH_GAP:
+                break
+            channel.far_step(channel.next_word + 8, sign / CODES)
+            stepper.run(args.approach)
+        code = int(link.phase[link.windows - 1])
+        up = CODES - code + CROSS_MARGIN
+        down = code + 1 + CROSS_MARGIN
     fraction = (up if forward else -down) / CODES
     step_word = channel.next_word + 8
     channel.far_step(step_word, fraction)
-    before = block_snr(link, data + SETTLE, link.windows - 9)
-    rates_before, offsets = loop.symbol_errors(link, channel, SCORED, skip=SETTLE - 64)
+    first = data + SETTLE if not args.approach else max(link.windows - 9 - SCORED, data + SETTLE)
+    before = block_snr(link, first, link.windows - 9)
 
     stepper.run(args.after)
-    print(f"100 m master role, seed {args.seed}, data from window {data:,}, code {code} "
+    print(f"{args.length:g} m master role, seed {args.seed}, data from window {data:,}, code {code} "
           f"before the step, {link.seconds:.0f} s")
     print("  symbol error rate before the step: " + " ".join(f"{v:.4f}" for v in rates_before)
           + f" (offsets {offsets})")
+    if args.approach:
+        print(f"  approach: {link.windows - approach_start:,} windows at one code every "
+              f"{args.approach}, code {code} before the step")
     print(f"  far-end step of {fraction:+.3f} UI at word {step_word:,} "
           f"({'forward' if forward else 'backward'} crossing expected)")
     trail = link.phase[step_word:link.windows:max((link.windows - step_word) // 8, 1)]

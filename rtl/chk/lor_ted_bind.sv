@@ -14,8 +14,10 @@ bind lor_ted lor_ted_chk u_lor_ted_chk (
     .ted_afe_phase_o(ted_afe_phase_o),
     .ted_all_realign_o(ted_all_realign_o),
     .ted_csr_phase_acquired_o(ted_csr_phase_acquired_o),
-    .integ_step_q(integ_step_q),
-    .phase_next_q(phase_next_q),
+    .ted(ted),
+    .integ_floor_q(integ_floor_q),
+    .integ_round_q(integ_round_q),
+    .phase_next(phase_next),
     .integ_q(integ_q),
     .phase_q(phase_q),
     .follow_pos_q(follow_pos_q)

@@ -18,8 +18,10 @@ module lor_ted_chk
     input logic [PhaseCodeW-1:0] ted_afe_phase_o,
     input realign_t ted_all_realign_o,
     input logic ted_csr_phase_acquired_o,
-    input logic signed [TedIntW-1:0] integ_step_q,
-    input logic [PhaseAccW-1:0] phase_next_q,
+    input logic signed [TedW-1:0] ted,
+    input logic signed [TedIntW-1:0] integ_floor_q,
+    input logic integ_round_q,
+    input logic [PhaseAccW-1:0] phase_next,
     input logic signed [TedIntW-1:0] integ_q,
     input logic [PhaseAccW-1:0] phase_q,
     input logic [FollowW-1:0] follow_pos_q
@@ -67,7 +69,7 @@ module lor_ted_chk
   longint integ_step;
   longint integ_wide;
   longint integ_next;
-  longint phase_next;
+  longint phase_expected;
   longint limit_diff;
   longint limit;
   longint integ_model_q;
@@ -79,16 +81,22 @@ module lor_ted_chk
 
   always_comb begin
     ref_pair = int'(cfg_i.ref_pair);
-    ted_expected = longint'(cfg_i.ted_target) * 128 -
-        ($signed(slc_ted_out_s9_i[ref_pair].rebuilt) < 0 ? -512 : 512) * err_prev_q[ref_pair];
+    // The slicer sets the lowest decision bit in data mode only
+    if (slc_ted_out_s9_i[ref_pair].dec[0]) begin
+      ted_expected = longint'(cfg_i.ted_target) * 128 - round_shift(
+          3 * longint'($signed(slc_ted_out_s9_i[ref_pair].unreduced)) * err_prev_q[ref_pair], 2);
+    end else begin
+      ted_expected = longint'(cfg_i.ted_target) * 128 -
+          (slc_ted_out_s9_i[ref_pair].sign ? -512 : 512) * err_prev_q[ref_pair];
+    end
     integ_step = round_shift(ted_expected, int'(cfg_i.ted_ki_shift));
     integ_wide = integ_model_q + integ_step;
     integ_next = (integ_wide > smax(TedIntW)) ?
         smax(TedIntW) : (integ_wide < smin(TedIntW)) ? smin(TedIntW) : integ_wide;
-    phase_next = (phase_model_q + round_shift(ted_expected, int'(cfg_i.ted_kp_shift)) +
-                  round_shift(integ_model_q, TedFreqShift)) & ((longint'(1) <<< PhaseAccW) - 1);
+    phase_expected = (phase_model_q + round_shift(ted_expected, int'(cfg_i.ted_kp_shift)) +
+                      round_shift(integ_model_q, TedFreqShift)) & ((longint'(1) <<< PhaseAccW) - 1);
     limit = longint'(cfg_i.ted_deadband) + longint'(CrossHysteresis) + 1;
-    limit_diff = ((phase_next >>> PhaseCodeLsb) - longint'(follow_pos_q)) &
+    limit_diff = ((phase_expected >>> PhaseCodeLsb) - longint'(follow_pos_q)) &
         ((longint'(1) <<< FollowW) - 1);
     if (limit_diff >= (longint'(1) <<< (FollowW - 1))) limit_diff -= longint'(1) <<< FollowW;
     limit_high = cfg_i.role_master && limit_diff > limit;
@@ -139,16 +147,21 @@ module lor_ted_chk
           ((longint'(1) <<< FollowW) - 1)) <<< PhaseCodeLsb;
     end else if (loop_update) begin
       if (!ted_csr_phase_acquired_o) integ_model_q <= integ_next;
-      phase_model_q <= phase_next;
+      phase_model_q <= phase_expected;
     end else if (hold_step) begin
       phase_model_q <= (phase_model_q + (longint'(1) <<< 23)) & ((longint'(1) <<< PhaseAccW) - 1);
     end
   end
 
+  a_detector :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (tb_i.run && tb_i.slot == 2'd1) |-> longint'(ted) == ted_expected);
+
   a_loop_steps :
   assert property (@(posedge clk_i) disable iff (checks_off)
       (tb_i.run && tb_i.slot == 2'd2) |->
-      (longint'(integ_step_q) == integ_step && longint'(phase_next_q) == phase_next));
+      (longint'(integ_floor_q) + longint'(integ_round_q) == integ_step &&
+      longint'(phase_next) == phase_expected));
 
   a_loop_state :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -180,6 +193,9 @@ module lor_ted_chk
   int unsigned hold_left_q;
   logic last_valid_q;
   logic last_forward_q;
+  int unsigned restore_timer_q;
+  int unsigned restore_timer_prev_q;
+  logic follow_enabled;
   int unsigned settle_q;
   logic block_prev_q;
   longint limit_prev_q;
@@ -189,6 +205,7 @@ module lor_ted_chk
   longint lead;
 
   assign pos_delta = follow_pos_q - pos_prev_q;
+  assign follow_enabled = cfg_i.role_master && seq_ted_loop_i.ted && !seq_ted_restart_i;
   assign pos_moved = (follow_pos_q != pos_prev_q) && !restart_prev_q;
   assign pos_crossed = pos_moved &&
       (follow_pos_q[FollowW-1:PhaseCodeW] != pos_prev_q[FollowW-1:PhaseCodeW]);
@@ -203,6 +220,8 @@ module lor_ted_chk
       hold_left_q <= 0;
       last_valid_q <= 1'b0;
       last_forward_q <= 1'b0;
+      restore_timer_q <= RestoreTimerMax;
+      restore_timer_prev_q <= RestoreTimerMax;
       settle_q <= 0;
       block_prev_q <= 1'b0;
       limit_prev_q <= 0;
@@ -224,6 +243,13 @@ module lor_ted_chk
       end else if (step_gap_q < GapMax) begin
         step_gap_q <= step_gap_q + 1;
       end
+      // The timer is 0 in the realignment window, so one enabled window later it reads 1
+      restore_timer_prev_q <= restore_timer_q;
+      if (ted_all_realign_o.valid) begin
+        restore_timer_q <= follow_enabled ? 1 : 0;
+      end else if (follow_enabled && restore_timer_q < RestoreTimerMax) begin
+        restore_timer_q <= restore_timer_q + 1;
+      end
       if (ted_all_realign_o.valid) begin
         realign_gap_q <= 1;
         hold_left_q <= CrossHold;
@@ -234,8 +260,9 @@ module lor_ted_chk
         if (hold_left_q != 0) hold_left_q <= hold_left_q - 1;
       end
       if (seq_ted_restart_i) begin
-        hold_left_q  <= CrossHold;
+        hold_left_q <= CrossHold;
         last_valid_q <= 1'b0;
+        restore_timer_q <= RestoreTimerMax;
       end
     end
   end
@@ -259,7 +286,8 @@ module lor_ted_chk
   assert property (@(posedge clk_i) disable iff (checks_off)
       (tb_i.run && ted_all_realign_o.valid) |->
       (ted_all_realign_o.forward == (pos_delta == FollowW'(1)) &&
-      ted_all_realign_o.restore == (last_valid_q && last_forward_q != ted_all_realign_o.forward)));
+      ted_all_realign_o.restore == (last_valid_q && last_forward_q != ted_all_realign_o.forward &&
+      restore_timer_prev_q < RestoreTimerMax)));
 
   a_realign_not_blocked :
   assert property (@(posedge clk_i) disable iff (checks_off)

@@ -18,6 +18,7 @@ LAT_ERR = 9
 TX_AGE = LAT_ERR + FFE_MAIN
 TED_TARGET_SCALE = 2.0 ** 7
 TED_ERROR_SCALE = 2.0 ** 9
+DATA_TED_WEIGHT = 0.75
 HOLD_STEP_MARGIN = 1
 ANNOUNCE_LEAD = 32
 LAT_OUT = 11
@@ -355,8 +356,12 @@ class FloatModel:
             self.blw = np.where(q, self.blw + e * 2.0 ** (cfg.blw_shift - 19), self.blw)
 
         r = cfg.ref_pair
-        sign = 1.0 if self.x[n][r] >= 0 else -1.0
-        ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
+        if self.mode[n][r] == DATAMODE:
+            product = DATA_TED_WEIGHT * self.v[n][r] * self.e[n - 1][r]
+            ted = cfg.ted_target * TED_TARGET_SCALE - product
+        else:
+            sign = 1.0 if self.x[n][r] >= 0 else -1.0
+            ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
         loop_on = self._loop_on(cfg.start_ted)
         held = cfg.ted_hold_level != 0 and not self.ted_released
         if loop_on and not held and q[r]:

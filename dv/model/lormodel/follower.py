@@ -14,6 +14,8 @@ CROSS_HYSTERESIS = 16
 # phi may lead o by DEADBAND + LEAD_MARGIN codes, one more than a crossing needs
 LEAD_MARGIN = CROSS_HYSTERESIS + 1
 SLEW_TIMER_MAX = 255
+# A realignment restores only this soon after the previous one
+RESTORE_TIMER_MAX = 1023
 
 # Delays of each consumer from the window C that first holds the new code
 FFE_INPUT_LATENCY = 6
@@ -65,6 +67,7 @@ class Follower:
         self.acquired = False
         # Direction of the last realignment since reset or restart, for the restore flag
         self.last_forward = None
+        self.restore_timer = RESTORE_TIMER_MAX
 
     def restart(self):
         """Start-up restart. The hold keeps a crossing away from the clear round."""
@@ -115,11 +118,13 @@ class Follower:
         self.acquired = self.acquired or (acquire != 0 and self.count == acquire)
         self.hold = CROSS_HOLD if crossing else max(self.hold - 1, 0)
         self.timer = 1 if step else min(self.timer + 1, SLEW_TIMER_MAX)
+        recent = self.restore_timer < RESTORE_TIMER_MAX
+        self.restore_timer = 0 if crossing else min(self.restore_timer + 1, RESTORE_TIMER_MAX)
         self.position = following
         if not crossing:
             return None
 
         forward = step > 0
-        restore = self.last_forward is not None and self.last_forward != forward
+        restore = recent and self.last_forward is not None and self.last_forward != forward
         self.last_forward = forward
         return Realignment(T + 1, forward, restore)

@@ -64,6 +64,9 @@ INPUT_SHIFT = 13
 SOFT_SHIFT = 12
 TED_TARGET_SHIFT = 7
 TED_ERROR_SHIFT = 9
+# 3/4 v e in data mode has the mean 512 q_pre e of training
+DATA_TED_SCALE = 3
+DATA_TED_SHIFT = 2
 
 RING = 512
 SLICER_STREAMS = ("e", "v", "x", "a", "soft", "dec", "qualify", "impulse", "mode")
@@ -596,9 +599,16 @@ class RefModel:
 
         # First-precursor detector on the reference pair
         r = cfg.ref_pair
-        sign = 1 if int(self.x.data[r, n & (RING - 1)]) >= 0 else -1
+        slot = n & (RING - 1)
         e_last = int(self.e.data[r, (n - 1) & (RING - 1)])
-        self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - sign * (e_last << TED_ERROR_SHIFT)
+        if int(self.mode.data[r, slot]) == DATAMODE:
+            # The rebuilt x runs away after one decision error when the precoder taps
+            # are not minimum phase, so data mode correlates with the unreduced decision
+            product = rs(DATA_TED_SCALE * int(self.v.data[r, slot]) * e_last, DATA_TED_SHIFT)
+            self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - product
+        else:
+            sign = 1 if int(self.x.data[r, slot]) >= 0 else -1
+            self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - sign * (e_last << TED_ERROR_SHIFT)
         phi = self.phi
         held = cfg.ted_hold_level != 0 and not self.ted_released
         loop_on = self._loop_on(cfg.start_ted) and not held

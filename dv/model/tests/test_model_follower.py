@@ -1,4 +1,4 @@
-from lormodel.follower import CROSS_HOLD, Follower
+from lormodel.follower import CROSS_HOLD, RESTORE_TIMER_MAX, Follower
 
 MASTER = dict(enabled=True, master=True)
 
@@ -94,6 +94,28 @@ def test_backward_crossing_and_restore_sequence():
     follower.position = 0
     _, _, second = run(follower, [-20] * 30)
     assert [(e.forward, e.restore) for e in first + second] == [(False, True), (False, False)]
+
+
+def test_restore_only_soon_after_the_previous_realignment():
+    # Backward, then parked inside the deadband for a long time before going back up
+    def way_back(parked, disabled=0):
+        follower = Follower()
+        _, _, first = run(follower, [-20] * 3)
+        run(follower, [-1] * parked)
+        run(follower, [-1] * disabled, enabled=False)
+        _, _, second = run(follower, [25] * 60)
+        assert [e.forward for e in first + second] == [False, True]
+        return second[0].restore
+
+    # The hold has run out, so the crossing back is taken in the first window of
+    # the last run, where the timer is 2 + parked (window 1 holds 0)
+    limit = RESTORE_TIMER_MAX - 2
+    assert RESTORE_TIMER_MAX == 1023
+    assert way_back(limit - 1)
+    assert not way_back(limit)
+    assert not way_back(20_000)
+    # Disabled windows do not count
+    assert way_back(limit - 1, disabled=5_000)
 
 
 def test_disabled_and_slave_windows_keep_the_state():

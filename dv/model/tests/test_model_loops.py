@@ -121,6 +121,50 @@ def test_timing_loop():
     assert len(set(codes)) > 5
 
 
+def test_timing_loop_data_mode():
+    # Reference pair 2, no hold, data from window 9 (switch index 29) with random
+    # precoder taps, so the rebuilt x and the unreduced decision v part ways
+    cfg = short_config(**{"0x48": 0x0604_0610, "0x04": 0x21, "0xC0": 37, "0xEC": 0})
+    freeze_all(cfg)
+    run = Run(cfg)
+    rng = np.random.default_rng(8)
+    run.model.set_coefficients(dfe=rng.integers(-(1 << 16), 1 << 16, (4, 24)))
+    count = 400
+    adc = rng.integers(-300, 300, (count, 4)).tolist()
+    data_start = [int(T == 8) for T in range(count)]
+    run.run(adc, [[0] * 4] * count, data_start=data_start)
+
+    states = run.loops["state"]
+    phi = run.loops["phi"]
+    integ = run.loops["integ"]
+    q = np.array(run.loops["q"])
+    e = np.array(run.streams["e"])
+    v = np.array(run.streams["v"])
+    x = np.array(run.streams["x"])
+    mode = np.array(run.streams["mode"])
+    data, differs = 0, 0
+    for T in range(1, count - 1):
+        sign = 1 if x[T, 2] >= 0 else -1
+        old = 37 * 128 - sign * int(e[T - 1, 2]) * 512
+        if mode[T, 2] == 2:
+            ted = 37 * 128 - rs(3 * int(v[T, 2]) * int(e[T - 1, 2]), 2)
+        else:
+            ted = old
+        if 3 <= states[T] <= 7 and q[T, 2]:
+            assert integ[T + 1] == sat(integ[T] + rs(ted, 6), 32), T
+            assert phi[T + 1] == (phi[T] + rs(ted, 4) + rs(integ[T], 8)) % (1 << 28), T
+            if mode[T, 2] == 2:
+                data += 1
+                differs += int(ted != old)
+        else:
+            assert (phi[T + 1], integ[T + 1]) == (phi[T], integ[T]), T
+    assert data > 300
+    assert differs > 250
+    # The rebuilt x leaves the precoder's range, v stays within the slicer's
+    assert np.abs(x[mode[:, 2] == 2, 2]).max() > 1024
+    assert np.abs(v[:, 2]).max() <= 9152
+
+
 def test_monitor_average():
     cfg = short_config(ffe=100000, **{"0x58": 3})
     freeze_all(cfg)

@@ -17,6 +17,8 @@ FOLLOW_MOD = 1 << FOLLOW_BITS
 CODE_BITS = 10
 CROSS_HYSTERESIS = 16
 CROSS_HOLD = 18
+# A crossing back restores only while fewer enabled windows than this have passed
+RESTORE_TIMER_MAX = 1023
 LIMIT_MARGIN = CROSS_HYSTERESIS + 1
 DATA_SETTLE = 64
 HALF_SYMBOL = 1 << 23
@@ -30,6 +32,27 @@ def rs(value, shift):
     if shift == 0:
         return value
     return (value + (1 << (shift - 1)) - (value < 0)) >> shift
+
+
+def training(sign):
+    """Slicer output of a training decision, sign +1 or -1."""
+    return {"dec": 8 * sign, "sign": int(sign < 0), "unreduced": 512 * sign, "rebuilt": 512 * sign}
+
+
+def data(unreduced, rebuilt=0, dec=1):
+    """Slicer output in data mode, where the decision is odd."""
+    return {"dec": dec | 1, "unreduced": unreduced, "rebuilt": rebuilt}
+
+
+RESIDUAL = {}
+
+
+def detector(target, symbol, err_prev):
+    """ted from the Timing loop section, symbol the reference pair's slicer output."""
+    if symbol.get("dec", 0) & 1:
+        return (target << 7) - rs(3 * symbol["unreduced"] * err_prev, 2)
+    sign = -1 if symbol.get("sign", 0) else 1
+    return (target << 7) - sign * (err_prev << 9)
 
 
 def follow_diff(u, o):
@@ -57,6 +80,7 @@ class TedModel:
         self.acq_count = 0
         self.acquired = 0
         self.last_forward = None
+        self.restore_timer = RESTORE_TIMER_MAX
         self.settle = 0
         self.released = 0
         self.hold_count = 0
@@ -71,15 +95,14 @@ class TedModel:
             return self.pos & 0x3FF
         return (self.phase >> 14) & 0x3FF
 
-    def advance(self, err, rebuilt, qualify, enable, restart, ref_pair, kp, ki, target,
+    def advance(self, err, symbols, qualify, enable, restart, ref_pair, kp, ki, target,
                 master=0, slew=0, deadband=0, acquire=0, window=None, state=0, block=False,
                 hold_level=0, hold_step=0, mse_ref=0):
         """block: a diagnostics search is busy or a canceller group is frozen.
         mse_ref: the reference pair's MSE status held in this window."""
         r = ref_pair
-        sign = 1 if rebuilt[r] >= 0 else -1
-        ted = (target << 7) - (sign * self.err_prev[r] << 9)
-        assert -(1 << 23) <= ted < (1 << 23)
+        ted = detector(target, symbols[r], self.err_prev[r])
+        assert -(1 << 27) <= ted < (1 << 27)
         self.realign = (0, 0, 0)
         self.err_prev = list(err)
         block = block or state == SEQ_EXPORT or self.settle > 0
@@ -93,6 +116,7 @@ class TedModel:
             self.acq_count = 0
             self.acquired = 0
             self.last_forward = None
+            self.restore_timer = RESTORE_TIMER_MAX
             self.released = 0
             self.hold_count = 0
             return
@@ -170,17 +194,38 @@ class TedModel:
             self.since_step = min(self.since_step + 1, SLEW_MAX)
         if crossing:
             forward = step > 0
-            restore = self.last_forward is not None and self.last_forward != forward
+            restore = (self.last_forward is not None and self.last_forward != forward and
+                       self.restore_timer < RESTORE_TIMER_MAX)
             self.realign = (1, int(forward), int(restore))
             self.last_forward = forward
+            self.restore_timer = 0
             self.hold = CROSS_HOLD
             self.crossings.append((window, forward, restore))
+        else:
+            self.restore_timer = min(self.restore_timer + 1, RESTORE_TIMER_MAX)
 
 
 def random_value(rng, extreme):
     if extreme:
         return rng.choice([SOFT_MIN, SOFT_MAX, SOFT_MIN + 1, 512, -512, 0, -1])
     return rng.randrange(SOFT_MIN, SOFT_MAX + 1)
+
+
+def random_symbol(rng, extreme):
+    """Any slicer mode. Data-mode values are the slicer's odd multiples of 64
+    half of the time and any 14-bit value otherwise, so that the rounding
+    meets every remainder. The rebuilt symbol is random, as it must not
+    matter."""
+    mode = rng.randrange(3)
+    if mode == 0:
+        return RESIDUAL
+    if mode == 1:
+        return training(rng.choice([1, -1]))
+    if rng.random() < 0.5:
+        unreduced = 64 * (2 * rng.randrange(-64, 64) + 1)
+    else:
+        unreduced = random_value(rng, extreme)
+    return data(unreduced, rebuilt=random_value(rng, False), dec=rng.randrange(32))
 
 
 async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern=False,
@@ -194,18 +239,20 @@ async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern
 
     def new_inputs():
         now["err"] = [random_value(rng, rng.random() < extreme_rate) for _ in range(NUM_PAIRS)]
-        now["rebuilt"] = [random_value(rng, rng.random() < extreme_rate) for _ in range(NUM_PAIRS)]
+        now["symbols"] = [random_symbol(rng, rng.random() < extreme_rate)
+                          for _ in range(NUM_PAIRS)]
         now["qualify"] = [int(rng.random() < 0.85) for _ in range(NUM_PAIRS)]
         now["enable"] = int(rng.random() < 0.9)
         now["restart"] = int(rng.random() < restart_rate)
-        # In pattern bursts the error of one window and the symbol sign of the
-        # next agree, so the detector sits at a rail and drives the integrator
-        # to saturation
+        # In pattern bursts the error of one window and the symbol of the next
+        # agree, so the detector sits at a rail and drives the integrator to
+        # saturation. Training and data-mode bursts alternate.
         window = bench.window + 1
         if pattern and (window // 100) % 5 != 4:
             sign = 1 if window < 1200 else -1
             now["err"] = [sign * ERR_MAX] * NUM_PAIRS
-            now["rebuilt"] = [512] * NUM_PAIRS
+            symbol = data(SOFT_MAX) if (window // 100) % 2 else training(1)
+            now["symbols"] = [symbol] * NUM_PAIRS
         if rng.random() < 0.05:
             regs[0x0004] = rng.randrange(4) << 4
         if rng.random() < 0.05:
@@ -216,14 +263,14 @@ async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern
     def drive():
         bench.set_cfg(regs)
         dut.slc_ted_out_s9_i.value = slicer_word(
-            [{"err": e, "rebuilt": x} for e, x in zip(now["err"], now["rebuilt"])])
+            [{"err": e, **x} for e, x in zip(now["err"], now["symbols"])])
         dut.slc_ted_qualify_i.value = sum(q << p for p, q in enumerate(now["qualify"]))
         dut.seq_ted_loop_i.value = loop_word(ted=now["enable"])
         dut.seq_ted_restart_i.value = now["restart"]
 
     regs[0x0048] = rng.randrange(*kp_range) << 16 | rng.randrange(*ki_range) << 24
     regs[0x00C0] = 3
-    now.update(err=[0] * 4, rebuilt=[0] * 4, qualify=[0] * 4, enable=0, restart=0)
+    now.update(err=[0] * 4, symbols=[RESIDUAL] * 4, qualify=[0] * 4, enable=0, restart=0)
     await bench.start(drive)
     restarts = 0
     for window in range(windows):
@@ -231,7 +278,7 @@ async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern
         seen = await bench.step(drive=drive, sample=lambda: int(dut.ted_afe_phase_o.value))
         assert seen == model.code(), f"window {window}: phase code {seen} expected {model.code()}"
         restarts += now["restart"]
-        model.advance(now["err"], now["rebuilt"], now["qualify"], now["enable"], now["restart"],
+        model.advance(now["err"], now["symbols"], now["qualify"], now["enable"], now["restart"],
                       (regs[0x0004] >> 4) & 3, (regs[0x0048] >> 16) & 31, (regs[0x0048] >> 24) & 31,
                       regs[0x00C0] & 0xFF)
     # The integrator and phase inside the unit must match as well
@@ -280,7 +327,7 @@ async def target_alone_moves_the_phase(dut):
 
     def drive():
         bench.set_cfg(regs)
-        dut.slc_ted_out_s9_i.value = slicer_word([{"err": 0, "rebuilt": -512}] * NUM_PAIRS)
+        dut.slc_ted_out_s9_i.value = slicer_word([{"err": 0, **training(-1)}] * NUM_PAIRS)
         dut.slc_ted_qualify_i.value = 0xF
         dut.seq_ted_loop_i.value = loop_word(ted=1)
         dut.seq_ted_restart_i.value = 0
@@ -293,6 +340,51 @@ async def target_alone_moves_the_phase(dut):
                                                          int(dut.phase_q.value)))
     # ted = 25600 every window: prop step 1600, integ step rs(25600, 31) = 0
     assert seen == (0, windows * 1600), seen
+
+
+@cocotb.test()
+async def detector_forms(dut):
+    """The detector of every form against the Timing loop section, read in
+    slot 1: exact halves and quarters of 3 v e of either sign, zero products,
+    the extremes of both operands and the rebuilt symbol set against the
+    decision. Reference pair 2 is set apart from the others."""
+    bench = WindowBench(dut)
+    regs = default_regs()
+    regs[0x00EC] = 0
+    regs[0x0004] = 2 << 4
+    cases = [(data(2), 1), (data(-2), 1), (data(2), -3), (data(-2), -3), (data(1), 2),
+             (data(1), 1), (data(-1), 1), (data(1), 3), (data(-1), 3), (data(3), -1),
+             (data(0), -5), (data(-64), 0), (data(SOFT_MIN), ERR_MIN), (data(SOFT_MIN), ERR_MAX),
+             (data(SOFT_MAX), ERR_MIN), (data(SOFT_MAX), ERR_MAX), (data(8128, -8128), -8192),
+             (data(-8128, 8128), 63), (data(-960, 1024, dec=31), -64),
+             (training(1), ERR_MIN), (training(-1), ERR_MIN), (training(-1), 7),
+             (RESIDUAL, ERR_MAX), (RESIDUAL, -1)]
+    now = {}
+
+    def drive():
+        bench.set_cfg(regs)
+        outs = [{"err": -now["err"], **training(-1)} for _ in range(NUM_PAIRS)]
+        outs[2] = {"err": now["err"], **now["symbol"]}
+        dut.slc_ted_out_s9_i.value = slicer_word(outs)
+        dut.slc_ted_qualify_i.value = 0
+        dut.seq_ted_loop_i.value = loop_word(ted=1)
+        dut.seq_ted_restart_i.value = 0
+
+    now.update(err=0, symbol=RESIDUAL)
+    await bench.start(drive)
+    halves = 0
+    for target in (0, 255, 37):
+        regs[0x00C0] = target
+        for symbol, err_prev in cases:
+            now.update(err=err_prev, symbol=RESIDUAL)
+            await bench.step(drive=drive)
+            now.update(err=0, symbol=symbol)
+            seen = await bench.step(drive=drive, sample=lambda: to_signed(int(dut.ted.value), 28))
+            expected = detector(target, symbol, err_prev)
+            assert seen == expected, f"{symbol} after error {err_prev}: ted {seen}, expected {expected}"
+            if symbol.get("dec", 0) & 1:
+                halves += (3 * symbol["unreduced"] * err_prev) % 4 == 2
+    assert halves >= 12, halves
 
 
 # Master role. The phase is steered through the detector: with TARGET 0, a
@@ -331,7 +423,7 @@ class MasterRun:
         self.regs[TED_CTRL] = ted_ctrl(1, 0)
         self.regs[TED_ACQUIRE] = 0
         self.regs[TED_HOLD] = 0
-        self.now = dict(err=[0] * NUM_PAIRS, rebuilt=[512] * NUM_PAIRS, qualify=[1] * NUM_PAIRS,
+        self.now = dict(err=[0] * NUM_PAIRS, symbols=[training(1)] * NUM_PAIRS, qualify=[1] * NUM_PAIRS,
                         enable=0, restart=0, state=SEQ_FFE, diag_busy=0, mse=[0] * NUM_PAIRS)
         self.seen = []
 
@@ -339,7 +431,7 @@ class MasterRun:
         self.bench.set_cfg(self.regs)
         now = self.now
         self.dut.slc_ted_out_s9_i.value = slicer_word(
-            [{"err": e, "rebuilt": x} for e, x in zip(now["err"], now["rebuilt"])])
+            [{"err": e, **x} for e, x in zip(now["err"], now["symbols"])])
         self.dut.slc_ted_qualify_i.value = sum(q << p for p, q in enumerate(now["qualify"]))
         self.dut.seq_ted_loop_i.value = loop_word(ted=now["enable"])
         self.dut.seq_ted_restart_i.value = now["restart"]
@@ -377,7 +469,7 @@ class MasterRun:
         assert seen == expected, f"window {window}: saw {seen}, expected {expected}"
         seen["window"] = window
         self.seen.append(seen)
-        m.advance(now["err"], now["rebuilt"], now["qualify"], now["enable"], now["restart"],
+        m.advance(now["err"], now["symbols"], now["qualify"], now["enable"], now["restart"],
                   regs[CTRL] >> 4 & 3, regs[LOOP_GAIN] >> 16 & 31, regs[LOOP_GAIN] >> 24 & 31,
                   regs[TED_CTRL] & 0xFF, master, regs[TED_CTRL] >> 8 & 0xFF,
                   regs[TED_CTRL] >> 16 & 7, regs[TED_ACQUIRE], window, now["state"],
@@ -418,8 +510,8 @@ async def follower_random(dut):
             noise = rng.uniform(-0.5, 0.5)
             restart = int(rng.random() < 0.002)
             restarts += restart
-            rebuilt = [rng.choice([512, 512, 512, -512])] * NUM_PAIRS
-            seen = await run.step(drift=drift + noise, rebuilt=rebuilt,
+            symbols = [training(rng.choice([1, 1, 1, -1]))] * NUM_PAIRS
+            seen = await run.step(drift=drift + noise, symbols=symbols,
                                   qualify=[int(rng.random() < 0.9)] * NUM_PAIRS,
                                   enable=int(rng.random() < 0.97), restart=restart)
             acquired += seen["acquired"]
@@ -509,28 +601,45 @@ async def crossing_backward(dut):
     await crossing_case(dut, drift=-0.125, deadband=5)
 
 
+async def until_crossing(run, drift, limit=3000):
+    for _ in range(limit):
+        seen = await run.step(drift=drift, enable=1)
+        if seen["realign"][0]:
+            return seen["realign"]
+    raise AssertionError("no crossing")
+
+
 @cocotb.test()
 async def restore_flag_over_restart(dut):
     """Forward, back, forward again restore; a restart forgets the direction."""
     run = MasterRun(dut)
     run.regs[TED_CTRL] = ted_ctrl(1, 1)
     await run.start()
-
-    async def until_crossing(drift, limit=3000):
-        for _ in range(limit):
-            seen = await run.step(drift=drift, enable=1)
-            if seen["realign"][0]:
-                return seen["realign"]
-        raise AssertionError("no crossing")
-
-    assert await until_crossing(-1.0) == (1, 0, 0)
-    assert await until_crossing(1.0) == (1, 1, 1)
-    assert await until_crossing(-1.0) == (1, 0, 1)
-    assert await until_crossing(-1.0, limit=5000) == (1, 0, 0)
+    assert await until_crossing(run, -1.0) == (1, 0, 0)
+    assert await until_crossing(run, 1.0) == (1, 1, 1)
+    assert await until_crossing(run, -1.0) == (1, 0, 1)
+    assert await until_crossing(run, -1.0, limit=5000) == (1, 0, 0)
     await run.step(enable=0, restart=1)
     seen = await run.step(enable=0)
     assert (seen["pos"], seen["u"]) == (0, 0)
-    assert await until_crossing(1.0) == (1, 1, 0)
+    assert await until_crossing(run, 1.0) == (1, 1, 0)
+
+
+@cocotb.test()
+async def restore_only_soon_after(dut):
+    """A crossing back restores only while the last crossing is fewer than
+    RESTORE_TIMER_MAX enabled windows old. Disabled windows do not count."""
+    run = MasterRun(dut)
+    run.regs[TED_CTRL] = ted_ctrl(1, 1)
+    await run.start()
+    assert await until_crossing(run, 1.0) == (1, 1, 0)
+    for _ in range(2 * RESTORE_TIMER_MAX):
+        await run.step(drift=0.0, enable=0)
+    assert await until_crossing(run, -1.0) == (1, 0, 1)
+    for _ in range(RESTORE_TIMER_MAX + 8):
+        seen = await run.step(drift=0.0, enable=1)
+        assert not seen["realign"][0], seen
+    assert await until_crossing(run, 1.0) == (1, 1, 0)
 
 
 @cocotb.test()
