@@ -110,10 +110,11 @@ mutants-unit:
 mutants-top:
 	$(MUTANTS) --test-prefix dv/tests
 
-# The test groups other than the model, each in its own process
+# The test groups other than the model, each in its own process and built once
+# with coverage, so a pass here also passes those groups of make test
 coverage:
 	scripts/coverage.sh $(BUILD)/coverage \
-	  $(foreach group,$(filter-out model,$(TEST_GROUPS)),'$(GROUP_$(group))')
+	  $(foreach group,$(filter-out model,$(TEST_GROUPS)),'$(group):$(GROUP_$(group))')
 
 clean:
 	rm -rf $(BUILD)

@@ -7,12 +7,14 @@ out=$(realpath -m "${1:-build/coverage}")
 shift $(($# > 0 ? 1 : 0))
 
 # Each further argument is a group of pytest arguments with its own process
-# and build folder, for example 'dv/tests -k "not random_closed_loop"'
+# and build folder, optionally named with a prefix, for example
+# 'top-b:dv/tests -k "not random_closed_loop"'
 groups=("$@")
 if [ ${#groups[@]} -eq 0 ]; then
     groups=(dv/unit dv/tests)
 fi
 python=${PYTHON:-python3}
+command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage is missing" >&2; exit 1; }
 
 # Coverage builds get their own build tree because the extra Verilator options
 # would otherwise force a full rebuild of the plain test builds.
@@ -24,27 +26,35 @@ export PYTHONPATH="$PWD/dv/coverage${PYTHONPATH:+:$PYTHONPATH}"
 
 # Simulate
 start=$(date +%s)
+names=()
 pids=()
 for index in "${!groups[@]}"; do
-    eval "arguments=(${groups[$index]})"
-    LOR_BUILD="$out/sim/group$index" \
+    group=${groups[$index]}
+    name=group$index
+    if [[ $group =~ ^([A-Za-z0-9_-]+):(.*)$ ]]; then
+        name=${BASH_REMATCH[1]}
+        group=${BASH_REMATCH[2]}
+    fi
+    names+=("$name")
+    eval "arguments=($group)"
+    LOR_BUILD="$out/sim/$name" LOR_COVERAGE_GROUP="$name" \
         "$python" -m pytest -q -p no:cacheprovider -p coverage_hook -m "not slow" "${arguments[@]}" \
-        > "$out/logs/group$index.log" 2>&1 &
+        > "$out/logs/$name.log" 2>&1 &
     pids+=($!)
 done
 tests=0
 for index in "${!groups[@]}"; do
     status=0
     wait "${pids[$index]}" || status=$?
-    cat "$out/logs/group$index.log"
-    echo "coverage: group ${groups[$index]} ended with pytest status $status after $(($(date +%s) - start)) s"
+    cat "$out/logs/${names[$index]}.log"
+    echo "coverage: group ${names[$index]} ended with pytest status $status after $(($(date +%s) - start)) s"
     [ "$status" -eq 0 ] || tests=$status
 done
 wall=$(($(date +%s) - start))
 
 # Merge and report
 "$python" dv/coverage/report.py --data "$out/data" --out "$out/report" --wall "$wall" \
-    | tee "$out/report/summary.txt"
+    --root "${LOR_SRC_ROOT:-$PWD}" | tee "$out/report/summary.txt"
 report=${PIPESTATUS[0]}
 
 if [ "$tests" -ne 0 ]; then

@@ -2,6 +2,7 @@
 """Merge the per-run Verilator coverage and report line and branch figures for rtl/."""
 
 import argparse
+import hashlib
 import json
 import re
 import subprocess
@@ -41,16 +42,34 @@ def parse_lines(text):
     return lines
 
 
-def read_points(dat):
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def check_format(dat, errors):
+    """verilator_coverage skips a line it cannot read, so every input is checked first."""
+    for number, raw in enumerate(dat.read_text(errors="replace").splitlines(), 1):
+        if not (number == 1 and raw.startswith("# SystemC::Coverage-")) and not POINT.match(raw):
+            errors.append(f"{dat.name}:{number}: unparsed line {raw[:120]!r}")
+            return
+
+
+def read_points(dat, errors):
     """Coverage points of rtl/ outside rtl/chk/, summed over instances."""
     points = defaultdict(int)
     spans = {}
     user = defaultdict(int)
-    for raw in dat.read_text(errors="replace").splitlines():
-        if not raw.startswith("C '"):
+    for number, raw in enumerate(dat.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and raw.startswith("# SystemC::Coverage-"):
             continue
-        key, _, count = raw[3:].rpartition("' ")
-        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
+        match = POINT.match(raw)
+        fields = {}
+        if match:
+            items = [item.split("\x02", 1) for item in match.group(1).split("\x01") if item]
+            fields = dict(item for item in items if len(item) == 2)
+        if not match or "f" not in fields or "l" not in fields or not fields["l"].isdigit():
+            errors.append(f"{dat.name}:{number}: unparsed line {raw[:120]!r}")
+            continue
+        count = match.group(2)
         path = Path(fields["f"])
         try:
             rel = path.resolve().relative_to(REPO).as_posix()
@@ -177,11 +196,15 @@ def merge_cover_points(files):
 
 
 def main():
+    global REPO
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--wall", type=int)
+    parser.add_argument("--root", type=Path, default=REPO,
+                        help="tree whose rtl/ the runs were built from (LOR_SRC_ROOT of a copy)")
     args = parser.parse_args()
+    REPO = args.root.resolve()
     errors = []
     args.out.mkdir(parents=True, exist_ok=True)
 
@@ -191,6 +214,15 @@ def main():
     if not runs:
         errors.append(f"no simulation runs recorded in {args.data}")
     passed = [run for run in runs if run["status"] == "pass" and run.get("dat")]
+
+    # A file edited during the run would have its counts put on the wrong lines
+    for run in passed:
+        changed = [name for name, digest in sorted(run.get("rtl", {}).items())
+                   if not (REPO / name).is_file()
+                   or hashlib.sha1((REPO / name).read_bytes()).hexdigest() != digest]
+        if "rtl" not in run or changed:
+            errors.append(f"run {run['test']} ({run['build']}) was built from other RTL than the "
+                          f"tree has now: {', '.join(changed) or 'no digests recorded'}")
     for run in runs:
         if run["status"] != "pass":
             errors.append(f"run {run['test']} ({run['build']}) failed, its coverage is left out: "
@@ -201,6 +233,9 @@ def main():
     # Merge
     merged = args.out / "merged.dat"
     inputs = [str(args.data / run["dat"]) for run in passed]
+    for name in inputs:
+        if Path(name).is_file():
+            check_format(Path(name), errors)
     points, spans, user = {}, {}, {}
     if inputs:
         steps = [["verilator_coverage", "--write", str(merged)] + inputs,
@@ -213,7 +248,7 @@ def main():
                 errors.append(f"{' '.join(step[:2])} failed: {done.stderr.strip()[:300]}")
                 break
         else:
-            points, spans, user = read_points(merged)
+            points, spans, user = read_points(merged, errors)
 
     rules = read_exclusions(errors)
     raw = figures(points, spans, {})
@@ -292,6 +327,8 @@ def main():
     print()
     if not plan:
         print("test plan cover points: no cover point file was written by a passing top-level run")
+        if any(run["toplevel"] == "lor_top" for run in passed):
+            errors.append("top-level runs passed but none wrote test plan cover points")
     else:
         print(f"test plan cover points from {len(point_files)} runs:")
         for name, bins in sorted(plan.items()):
@@ -300,7 +337,24 @@ def main():
                   + (f" not hit: {', '.join(missed)}" if missed else ""))
         (args.out / "cover_points.json").write_text(json.dumps(plan, indent=1) + "\n")
 
+    # Build and simulation time per group, summed over its runs
+    groups = defaultdict(lambda: [0, 0, 0.0, 0.0])
+    for run in runs:
+        entry = groups[run.get("group") or "-"]
+        entry[0] += 1
+        entry[1] += run["status"] == "pass"
+        entry[2] += run.get("build_seconds", 0.0)
+        entry[3] += run["seconds"] - run.get("build_seconds", 0.0)
+    print()
+    print(f"{'group':10} {'runs':>5} {'passed':>7} {'build s':>8} {'simulation s':>13}")
+    for name, (count, good, build, simulation) in sorted(groups.items()):
+        print(f"{name:10} {count:5} {good:7} {build:8.0f} {simulation:13.0f}")
+
     summary = {"wall_seconds": args.wall, "runs": len(runs), "runs_passed": len(passed),
+               "groups": {name: {"runs": entry[0], "passed": entry[1],
+                                 "build_seconds": round(entry[2]),
+                                 "simulation_seconds": round(entry[3])}
+                          for name, entry in groups.items()},
                "lines": [total[0], total[1], round(line_total_pct, 2)],
                "branches": [total[2], total[3], round(branch_total_pct, 2)],
                "errors": errors}
