@@ -142,7 +142,8 @@ class RefModel:
         self.dfe = self.bank.view("dfe")
         self.ffe[:, FFE_MAIN] = FFE_MAIN_VALUE << GUARD
         self.pending = deque()
-        self.clear_round = None
+        # First windows of the clear rounds still due, one per restart
+        self.clear_rounds = set()
         self.window_writes = {}
         self.window_reads = {}
 
@@ -540,7 +541,7 @@ class RefModel:
         values = self._update(T, cfg, plan)
 
         # Restart clear, keeping the reference pair's pinned precursor
-        if self.clear_round is not None and self.clear_round <= T < self.clear_round + 4:
+        if any(first <= T < first + 4 for first in self.clear_rounds):
             old = self.bank.flat[plan.index]
             pinned = plan.precursor & (plan.pair == cfg.ref_pair)
             values = np.where(pinned, old if values is None else values, 0)
@@ -718,7 +719,8 @@ class RefModel:
                     following = AGC
                     self.restart_window = T + 1
                     # Three windows of margin let a pending canceller shift land first
-                    self.clear_round = (T + 4) // 4 * 4 + 4
+                    self.clear_rounds = {first for first in self.clear_rounds if first + 4 > T}
+                    self.clear_rounds.add((T + 4) // 4 * 4 + 4)
                     self.restart_count = min(self.restart_count + 1, COUNT_MAX)
         elif state == EXPORT:
             if data_start:

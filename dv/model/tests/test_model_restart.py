@@ -163,3 +163,38 @@ def test_window_write_owns_its_slot_in_the_clear_round():
     assert run.coefficients[275]["ec_head"][0, 4] == 777
     assert run.coefficients[275]["ec_head"][1, 4] == 0
     assert run.coefficients[279]["ec_head"][0, 4] == 777
+
+
+def test_a_restart_inside_a_clear_round_keeps_that_round():
+    # One-window phases and a failing export check restart every five windows, so the
+    # next restart is decided before the clear round of the previous one ends. MSE_SHIFT
+    # 0 makes the MSE the last squared error, and the start waits for the first training
+    # error. Zero input leaves every tap but the DFE's where it was loaded.
+    cfg = short_config(start=False, **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
+    run = Run(cfg, keep_coefficients=True)
+    model = run.model
+    rng = np.random.default_rng(5)
+    groups = ("ec_head", "ec_tail", "next", "ffe", "dfe")
+    preload = {group: rng.integers(-(1 << 16), 1 << 16, getattr(model, group).shape)
+               for group in groups}
+    preload["ffe"][:, FFE_MAIN] = 4096 << 8
+    model.set_coefficients(**preload)
+    run.run([ZERO] * 10, [ZERO] * 10)
+    cfg.write(0x04, cfg.read(0x04) | 1)
+    run.run([ZERO] * 40, [ZERO] * 40)
+    restarts = [T for T in range(len(run.out)) if run.out[T].debug["restart"]]
+    first, second = restarts[:2]
+    clear = first + 4 + (-(first + 4)) % 4
+    assert clear < second < clear + 4
+
+    # Every coefficient reads 0 from window R + 5 on, before the next round lands
+    before = run.coefficients[clear + 1]
+    after = run.coefficients[clear + 5]
+    for group in groups:
+        for row in range(preload[group].shape[0]):
+            for tap in range(preload[group].shape[1]):
+                kept = group == "ffe" and (tap == FFE_MAIN or (tap == FFE_PRECURSOR and row == 0))
+                if group != "dfe":
+                    assert before[group][row, tap] == preload[group][row, tap], (group, row, tap)
+                assert after[group][row, tap] == (preload[group][row, tap] if kept else 0), \
+                    (group, row, tap)
