@@ -69,11 +69,11 @@ def test_link_after_full_startup(case):
 
 
 # The crossing cases steer the loop over a symbol boundary with far-end phase
-# steps, which needs a working link. The short start-ups they use do not give
-# one, so they stay out of the default run and are expected to fail until they
-# are rebuilt on a full start-up.
+# steps. Their short start-up leaves no working link, and even with one the loop
+# on 1 m loses the partner after a step of a fifth of a symbol, so they stay out
+# of the default run and are expected to fail until they are rebuilt.
 CROSSING = pytest.mark.slow, pytest.mark.xfail(
-    reason="no crossing within 8,000 windows: the short start-up leaves no working link",
+    reason="no crossing within 8,000 windows: the loop does not follow 0.2 UI far-end steps",
     strict=False)
 
 
@@ -85,6 +85,7 @@ CROSSING = pytest.mark.slow, pytest.mark.xfail(
     "steady_code",
     pytest.param("path_length", marks=CROSSING),
     "hold_forward",
+    pytest.param("working_link", marks=pytest.mark.slow),
 ])
 def test_master(case):
     run_top("top_master", "lor_reduced.f", "top_reduced", testcase=case)
@@ -96,6 +97,19 @@ def test_startup_restart():
 
 def test_interrupts():
     run_top("top_events", "lor_reduced.f", "top_reduced", testcase="interrupts")
+
+
+def test_shortest_startup():
+    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="shortest_startup")
+
+
+def test_restart_in_clear_round():
+    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="restart_in_clear_round")
+
+
+@pytest.mark.slow
+def test_counter_saturation():
+    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="counter_saturation")
 
 
 def test_coefficient_window():

@@ -1,7 +1,13 @@
-"""Start-up restart and interrupt sources."""
+"""Start-up restart, interrupt sources and counter saturation."""
+
+import time
 
 import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+from cocotb.utils import get_sim_time
 from lortb import ChannelSource, ClipBursts, LorTest, RandomSource, regmap, run_uvm_test
+from lortb.pins import ADC_W, PERIOD_PS, TX_W, pack
 from top_common import FFE_MAIN_TAP, FFE_PRECURSOR, STATE_NAMES, check, program, wait_state
 
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA = range(8)
@@ -99,6 +105,52 @@ class StartupRestart(LorTest):
         check(log.first_change(restart, AGC, ECHO) is not None, "start-up did not run again from AGC")
 
 
+ONE_WINDOW_PHASES = {"DURATION_AGC": 1, "DURATION_ECHO": 1, "DURATION_FFE": 1,
+                     "DURATION_NEXT": 1, "DURATION_DFE": 1}
+
+
+class ShortestStartup(LorTest):
+    """Every phase one window long and the export check off, then 300 windows of data."""
+
+    def configure(self, env):
+        env.make_source = lambda run: RandomSource(47 + run)
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        await program(env, ONE_WINDOW_PHASES)
+        await env.write("CTRL", regmap.CTRL_START)
+        data = await wait_state(env, DATA, limit=100)
+        await env.pins.until_window(data + 300)
+        self.results["data from window"] = data
+
+
+class RestartInClearRound(LorTest):
+    """Adaptation phases of one window and a failed export check restart the start-up
+    every five windows, so each restart window falls inside the clear round of the
+    restart before it."""
+
+    def configure(self, env):
+        env.make_source = lambda run: RandomSource(47 + run)
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        # An MSE_SHIFT of 0 makes the MSE the last squared error, so the export check
+        # fails from the first round on
+        await program(env, {**ONE_WINDOW_PHASES, "MSE_THRESH_DATA": 1, "MSE_CTRL": 0})
+        await env.write("CTRL", regmap.CTRL_START)
+        await env.pins.cycles(3 * 300)
+
+        # The scoreboard checks every read against the model
+        restarts = (await env.read("RESTARTS")).data
+        check(restarts >= 50, f"RESTARTS {restarts} after 300 windows of five-window rounds")
+        for block, number, tap in SAMPLE_TAPS:
+            record = await env.read(regmap.coef_address(block, number, tap))
+            check(not record.slverr, f"{block} {number} tap {tap}: PSLVERR on a valid tap")
+        self.results["restarts"] = restarts
+
+
 class Interrupts(LorTest):
     """Raises every IRQ_STATUS source on random words, clears each by W1C, and sets
     CLIP in the very cycle of its W1C."""
@@ -162,9 +214,203 @@ class Interrupts(LorTest):
         self.results["state at the end"] = STATE_NAMES[env.scoreboard.last_out.seq_state]
 
 
+COUNT_MAX = 0xFFFF
+DRIVE_PS = 100
+SAMPLE_PS = 700
+RESET_CYCLES = 8
+# Two pairs sit on a rail and two one step inside it, which is no clip
+COUNTER_ADC = (1023, -1024, 1022, -1023)
+CLIPPING = (True, True, False, False)
+# Adaptation phases of one window each and a failed export check, so the start-up
+# restarts every twelve windows. The AGC phase of eight windows lets every restart
+# clear round land before the next restart window.
+RESTART_AGC = 8
+RESTART_PERIOD = RESTART_AGC + 4
+SHORT_PHASES = {"DURATION_AGC": RESTART_AGC, "DURATION_ECHO": 1, "DURATION_FFE": 1,
+                "DURATION_NEXT": 1, "DURATION_DFE": 1, "MSE_THRESH_DATA": 1,
+                "IMPULSE": 1 << 16 | 0x10}
+
+
+class FreeRun:
+    """lor_top on a free-running clock with constant inputs, the model stepped alongside.
+
+    Python touches the pins only around register accesses, so the simulator runs at
+    its own speed in between. Cycle k ends at the rising edge after falling edge k.
+    """
+
+    def __init__(self, dut):
+        from lormodel import Config, RefModel
+        self.dut = dut
+        self.cfg = Config()
+        self.model = RefModel(self.cfg, reduced=True)
+        self.pending = []
+        self.origin = None
+        self.first_strobe = None
+        self.reads = 0
+
+    async def goto(self, cycle, offset):
+        delay = self.origin + cycle * PERIOD_PS + offset - get_sim_time(unit="ps")
+        check(delay >= 0, f"cycle {cycle} is already past")
+        if delay:
+            await Timer(delay, unit="ps")
+
+    def cycle_of(self, window, slot):
+        return self.first_strobe + 1 + 3 * window + slot
+
+    async def start(self):
+        dut = self.dut
+        for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i",
+                     "pprot_i", "pcs_lpi_i", "pcs_data_start_i"):
+            getattr(dut, name).value = 0
+        dut.afe_adc_i.value = pack(COUNTER_ADC, ADC_W)
+        dut.pcs_tx_i.value = pack([0] * 4, TX_W)
+        # Verilator applies an asynchronous reset on its falling edge only
+        dut.rst_n.value = 1
+        await Timer(1, unit="ps")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.clk, PERIOD_PS, unit="ps").start()
+        await FallingEdge(dut.clk)
+        self.origin = get_sim_time(unit="ps")
+        await self.goto(RESET_CYCLES, DRIVE_PS)
+        dut.rst_n.value = 1
+        for cycle in range(RESET_CYCLES, RESET_CYCLES + 16):
+            await self.goto(cycle, SAMPLE_PS)
+            if int(dut.afe_strobe_o.value):
+                self.first_strobe = cycle
+                return
+        check(False, "no strobe within 16 cycles of the reset release")
+
+    async def access(self, name, window, slot, write=False, data=0):
+        """One APB transfer whose access cycle is (window, slot). Plain registers answer
+        without wait states."""
+        dut = self.dut
+        setup = self.cycle_of(window, slot) - 1
+        await self.goto(setup, DRIVE_PS)
+        dut.paddr_i.value = regmap.addr_of(name)
+        dut.pwrite_i.value = int(write)
+        dut.pwdata_i.value = data
+        dut.pstrb_i.value = 0xF if write else 0
+        dut.psel_i.value = 1
+        await self.goto(setup, SAMPLE_PS)
+        check(int(dut.afe_strobe_o.value) == int(slot == 0),
+              f"strobe out of step in the cycle before window {window} slot {slot}")
+        await self.goto(setup + 1, DRIVE_PS)
+        dut.penable_i.value = 1
+        await self.goto(setup + 1, SAMPLE_PS)
+        check(int(dut.pready_o.value) == 1, f"{name}: wait state in window {window}")
+        check(int(dut.pslverr_o.value) == 0, f"{name}: PSLVERR in window {window}")
+        value = int(dut.prdata_o.value)
+        await self.goto(setup + 2, DRIVE_PS)
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        if write:
+            self.pending.append((window + (2 if slot == 2 else 1), regmap.addr_of(name), data))
+        return value
+
+    def step_model(self, window):
+        """Steps the model through `window`, with the writes that take effect on the way."""
+        model = self.model
+        while model.window <= window:
+            for effective, addr, data in list(self.pending):
+                if effective <= model.window:
+                    self.cfg.write(addr, data)
+                    self.pending.remove((effective, addr, data))
+            model.step(list(COUNTER_ADC), [0] * 4)
+
+    async def read(self, name, window):
+        value = await self.access(name, window, 1)
+        self.reads += 1
+        self.step_model(window)
+        expected = self.cfg.read(regmap.addr_of(name))
+        check(value == expected, f"{name} in window {window}: 0x{value:08X}, "
+              f"the model holds 0x{expected:08X}")
+        return value
+
+
+class CounterTrack:
+    """Expected clip counts and the rule that no counter field ever falls."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.last = {}
+
+    async def read(self, pair, window):
+        name = f"COUNT_{pair}"
+        value = await self.bench.read(name, window)
+        fields = (value & COUNT_MAX, value >> 16)
+        clips = min(window, COUNT_MAX) if CLIPPING[pair] else 0
+        check(fields[0] == clips, f"{name} in window {window}: {fields[0]} clips, "
+              f"{clips} words captured on the rail")
+        previous = self.last.get(pair)
+        if previous is not None:
+            check(all(new >= old for new, old in zip(fields, previous[1])),
+                  f"{name} fell from {previous[1]} in window {previous[0]} to {fields} in "
+                  f"window {window}")
+        self.last[pair] = (window, fields)
+        return fields
+
+    async def all_pairs(self, window):
+        return [await self.read(pair, window + pair) for pair in range(4)]
+
+
+def expected_restarts(window, first):
+    """RESTARTS in `window` with a restart window every RESTART_PERIOD windows from `first` on."""
+    if window < first:
+        return 0
+    return min((window - first) // RESTART_PERIOD + 1, COUNT_MAX)
+
+
+async def check_restarts(bench, window, first):
+    restarts = await bench.read("RESTARTS", window)
+    expected = expected_restarts(window, first)
+    check(restarts == expected, f"RESTARTS {restarts} in window {window}, expected {expected} "
+          f"with the first restart in window {first}")
+
+
+@cocotb.test()
+async def counter_saturation(dut):
+    """Clip counters to saturation and RESTARTS on its way, against the model and the
+    restart period."""
+    began = time.monotonic()
+    bench = FreeRun(dut)
+    track = CounterTrack(bench)
+    await bench.start()
+
+    window = 2
+    for name, value in SHORT_PHASES.items():
+        await bench.access(name, window, 0, write=True, data=value)
+        window += 1
+    await bench.access("CTRL", window, 0, write=True, data=regmap.CTRL_START)
+    # START takes effect in the next window and the sequencer leaves idle at its end
+    first_restart = window + 1 + 1 + RESTART_PERIOD
+    for at in range(first_restart - 2, first_restart + 3 * RESTART_PERIOD):
+        await check_restarts(bench, at, first_restart)
+
+    # Clip counts reach 65,535 in window 65,535
+    for at in (1_000, 20_000, 40_000, 60_000):
+        await track.all_pairs(at)
+        await check_restarts(bench, at + 4, first_restart)
+    for at in range(65_520, 65_560):
+        await track.read(at % 4, at)
+    await track.all_pairs(66_000)
+    cocotb.log.info(f"{bench.reads} reads against the model up to window "
+                    f"{bench.model.window - 1:,}, {time.monotonic() - began:.0f} s")
+
+
 @cocotb.test()
 async def startup_restart(dut):
     await run_uvm_test(StartupRestart)
+
+
+@cocotb.test()
+async def shortest_startup(dut):
+    await run_uvm_test(ShortestStartup)
+
+
+@cocotb.test()
+async def restart_in_clear_round(dut):
+    await run_uvm_test(RestartInClearRound)
 
 
 @cocotb.test()

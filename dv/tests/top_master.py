@@ -3,6 +3,7 @@
 import cocotb
 from lortb import ChannelSource, LorTest, regmap, run_uvm_test
 from top_common import STATE_NAMES, check, program, wait_state
+from top_link import MIN_CORRECT, LinkWatch
 
 EXPORT, DATA = 6, 7
 # LOOP_START.TED at reset
@@ -408,6 +409,64 @@ class HoldForward(MasterTest):
         self.check_output_counts(first, last)
 
 
+# Settings with which the reduced 1 m channel gives a working link in the master role,
+# data from about window 22,000. The loop runs from the start of the FFE phase, because
+# the hold would wait for a reference pair that trains only at the right phase.
+# The cancellers track faster, since every code step moves the sampled echo.
+FAST_LINK = {"DURATION_AGC": 1024, "DURATION_ECHO": 4000, "DURATION_FFE": 8000,
+             "DURATION_NEXT": 3000, "DURATION_DFE": 6000,
+             "GROUP_EC_HEAD": 0x0200_0305, "GROUP_EC_TAIL": 0x0200_0507,
+             "GROUP_NEXT": 0x0400_0507, "GROUP_FFE": 0x0300_0907,
+             "TED_HOLD": 0}
+# At the reset target of 8 the first precursor barely changes with the phase on 1 m,
+# so the detector hardly sees a far-end step. A target of 32 and a proportional shift
+# of 1 let the loop follow it.
+FAST_TED_CTRL = FAST_TED & ~0xFF | 32
+FAST_LOOP_GAIN = regmap.BY_ADDR[regmap.addr_of("LOOP_GAIN")].reset & ~(0x1F << 16) | 1 << 16
+
+
+class WorkingLink(MasterTest):
+    """The fast settings give decisions that follow the partner, and the loop follows a
+    small far-end phase step with them."""
+
+    step_codes = 24
+    settle = 1000
+    follow = 1500
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        self.watch = MasterWatch(env)
+        link = LinkWatch(env)
+        await program(env, {**FAST_LINK, "TED_CTRL": FAST_TED_CTRL,
+                            "LOOP_GAIN": FAST_LOOP_GAIN})
+        await env.write("CTRL", regmap.CTRL_START | regmap.CTRL_ROLE_MASTER)
+        data = await wait_state(env, DATA, limit=100_000)
+        self.results["data from window"] = data
+        await self.run_until(env, data + self.settle)
+        shares = [round(link.correct_share(pair, 800), 4) for pair in range(4)]
+        self.results["correct data decisions per pair"] = shares
+        for pair, share in enumerate(shares):
+            check(share >= MIN_CORRECT, f"pair {pair}: {share:.3f} of the last 800 data "
+                  f"decisions match the partner, at least {MIN_CORRECT} expected")
+
+        # The partner's symbols arrive later, so the code must settle that much later
+        channel = env.run.source.channel
+        before = self.watch.codes[self.window - 1]
+        channel.far_step(channel.next_word + 8, self.step_codes / CODES)
+        await self.run_until(env, self.window + self.follow)
+        after = self.watch.codes[self.window - 1]
+        moved = (after - before + CODES // 2) % CODES - CODES // 2
+        shares = [round(link.correct_share(pair, 500), 4) for pair in range(4)]
+        self.results["code before and after the step"] = (before, after)
+        self.results["correct decisions after the step"] = shares
+        check(abs(moved - self.step_codes) <= 8, f"code moved by {moved} after a far-end step "
+              f"of {self.step_codes} codes")
+        for pair, share in enumerate(shares):
+            check(share >= MIN_CORRECT, f"pair {pair}: {share:.3f} of the last 500 data "
+                  f"decisions after the step match the partner")
+
+
 @cocotb.test()
 async def cross_both_ways(dut):
     await run_uvm_test(CrossBothWays)
@@ -441,3 +500,8 @@ async def path_length(dut):
 @cocotb.test()
 async def hold_forward(dut):
     await run_uvm_test(HoldForward)
+
+
+@cocotb.test()
+async def working_link(dut):
+    await run_uvm_test(WorkingLink)
