@@ -72,7 +72,9 @@ repository yet.
      - Medium
      - The first precursor tap is pinned to zero on the timing reference
        pair as well.
-     - Not written yet (long data-mode run)
+     - ``dv/targets/long_run.py``: bit-exact model at 30 m, 200,001 data
+       windows, the phase, the integrator, the gains and every FFE tap stay
+       under half of their limits (largest FFE register 287,902 of 2,097,152)
    * - DR-6
      - Echo trained only in residual mode has the far-end power as its error
        floor, so the step has to be so small that start-up takes about
@@ -388,3 +390,50 @@ faults that the reviewer showed, with the fix that was made.
      - Low
      - Stated as 0.
      - Document change
+
+Cases found in the closed-loop runs
+-----------------------------------
+
+These cases came out of the 100 m runs and the master-role link runs on the
+models, after the master role was built. Each changed a rule of the
+specification, and the models, the RTL and the unit tests changed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - On the 100 m channel the reference pair's exported feedback filter
+       is not minimum phase (first tap 1.27 times the cursor, a root at
+       1.024). The rebuilt symbol that fed the timing detector in data mode
+       runs away after one decision error, the detector sees only its target
+       term and the loop walks off the frozen precoder, so data mode was
+       lost within 12,000 windows in both models.
+     - High
+     - In data mode the detector uses the slicer's unreduced decision,
+       ``rs(3 v e, 2)``, which has the same mean as the training form.
+     - Model test ``test_timing_loop_data_mode``, timing unit test
+       ``detector_forms``, ``snr.py`` at 100 m (data mode held in both models)
+   * - L-2
+     - A crossing in data mode restored the end and boundary guards of a
+       crossing made the other way during training, thousands of windows
+       earlier. The stale head tap raised the echo residual from about 3 to
+       10 LSB rms and the link was lost after the crossing.
+     - High
+     - A crossing restores only while a timer of enabled windows since the
+       last realignment is below 1023.
+     - Model test ``test_restore_only_soon_after_the_previous_realignment``,
+       timing unit test ``restore_only_soon_after``
+   * - L-3
+     - A restart decided before the previous restart's clear round had ended
+       replaced that round in the model and in the LMS checker, while the
+       engine made both, as specified.
+     - Medium
+     - The model and the checker keep one clear round per restart.
+     - Model test ``test_a_restart_inside_a_clear_round_keeps_that_round``,
+       top-level ``restart_in_clear_round``

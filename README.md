@@ -46,10 +46,13 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
 - Timing loop on the reference pair that places the first precursor at a
   programmable fraction of the cursor, with a second-order loop that is held
   until the reference pair trains and steps by half a symbol when it cannot.
+  In data mode the detector takes the slicer's unreduced decision, so a
+  feedback filter that is not minimum phase cannot derail it.
 - Master role: a slew-limited output follower with deadband, crossing
   hysteresis and an integrator held after acquisition, and glitch-free
   realignment when the phase crosses a symbol boundary. All sixteen
-  cancellers shift by one tap with guard copies, adaptation pauses around the
+  cancellers shift by one tap with guard copies that a crossing straight back
+  restores (within 1,023 enabled windows), adaptation pauses around the
   shift, the FFE closes a skipped symbol behind its main tap, and the output
   side turns a duplicate into a bubble and a lost symbol into an erasure
   placeholder that a second valid pulse drains.
@@ -113,12 +116,14 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 
 `.ci/run` prints the time at which each step ends. The last run, on the RTL
 of this landing from a fresh clone with an empty HOME and `CI=true`, passed
-every step in 1,660 s (27.7 minutes): lint and elaboration ended at 158 s,
-the model tests (298 passed) at 603 s, the mutants at 715 s, the proofs at
-1,068 s (readback 1,020 s, deskew 1,065 s, deskew with realignments 139 s, LMS
-visit 55 s) and the test groups at 1,660 s, where the longest group (top
-level, 18 tests) took 25.0 minutes. An earlier run of this landing, on a
-machine shared with a full-size synthesis, took 1,946 s.
+every step in 2,476 s (41.3 minutes) while a full-size synthesis
+shared the machine: lint and elaboration ended at 415 s, the model tests (301
+passed) at 870 s, the proofs at 961 s (readback 620 s, deskew 953 s, deskew
+with realignments 156 s, LMS visit 110 s), the mutants at 1,004 s and the
+test groups at 2,476 s. The two top-level groups took 29.4 and 34.3 minutes, against 25.0 minutes for the longer one on an unshared machine before. The run used 10,330 s of processor
+time, so a machine with two cores needs at least 86 minutes. CI has not
+been run on such a machine. The run before this landing, on an unshared
+machine, took 1,660 s.
 
 ## Measured results
 
@@ -129,63 +134,63 @@ for channel seed 1 with the default pair spread and the register reset values.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Link budget: SNR the structure can reach at the timing loop's settling phase (`TARGET` 8), worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.5 dB at 1, 30 and 100 m (47.5, 43.5 and 34.9 dB with a half-symbol skew) | `dv/targets/bound.py --target 8` |
-| Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met: 50.34 against 51.91 dB at 1 m (1.57 dB apart) and 32.78 against 34.19 dB at 30 m (1.41 dB apart), data mode held in both models at both lengths. At 100 m both models lose data mode after the start-up (24.05 and 24.10 dB, the level of a lost partner) | `make targets` (`snr.py --seeds 1`) |
-| Start-up to data mode, 100 m, bit-exact model | at most 400,000 symbols with the decisions following the partner | data state at 328,195 symbols with symbol errors of 0.73, 0, 0 and 0.18 % per pair over the first 4,000 data symbols, under the 5 % scoring limit. Data mode is then lost within about 12,000 windows | `dv/targets/phases.py --model fixed --length 100` (the closed loop and scoring of `startup_100m.py`, which itself was not run) |
-| Recovered-phase jitter at +/-100 ppm | at most 1/64 UI rms | not measured, because no 100 m run holds data mode | `make targets` (`jitter.py`) |
-| Closed-loop link at 1 m, shortened phases, bit-exact model | every pair follows the partner | data from window 97,051, no symbol error in 4,000 per pair, slicer SNR 42.1, 37.2, 37.6 and 36.7 dB | `make test` (`dv/targets/test_link.py`) |
-| Bit-exact match, reduced size, top-level tests | every output, every symbol | every reduced top-level test of `make test` passes (26 in the two top-level groups), among them two master-role cases: steady code after acquisition and two forward realignments made with the hold step, bit-exact through both. The five master-role crossing cases that need a working link are marked slow and expected to fail (known issues) | `make test` |
-| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | passed on the RTL of the previous landing, not re-run on this one | `make test-full` |
+| Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met: 48.12 against 51.96 dB at 1 m (3.84 dB apart, pairs 1 to 3 about 49 against 57 dB), 34.85 against 35.76 dB at 30 m (0.90 dB apart) and 30.97 against 31.77 dB at 100 m (0.80 dB apart). Data mode is held in both models at every length. At 100 m pairs 0 and 3 are under the 31.1 dB need (29.28 and 29.59 dB bit-exact) | `make targets` (`snr.py --seeds 1`) |
+| Start-up to data mode, 100 m, bit-exact model | at most 400,000 symbols with the decisions following the partner | PASS: data state at 328,195 symbols, symbol errors 0.40, 0, 0 and 0.20 % per pair over the first 4,000 data symbols, and data mode then held | `make targets` (`startup_100m.py`) |
+| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms | not met: the link is lost at both offsets (symbol errors up to 92 and 93 %), so the 0.0013 and 0.0104 UI rms over 40,000 windows describe a lost link | `make targets` (`jitter.py`) |
+| Long data-mode run, 30 m, bit-exact model | phase, integrator, gains and FFE taps bounded, link held | PASS: 200,001 data windows, every figure under half of its limit (largest FFE register 287,902 of 2,097,152), symbol errors 0, 0, 0 and 0.00004 % | `dv/targets/long_run.py` |
+| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | not met: at 100 m pair 3 is lost before the step and every pair after a +0.31 UI step. At 30 m a +0.417 UI step costs 11 to 13 dB and the link does not recover | `dv/targets/master_100m.py` (`--length 30`) |
+| Closed-loop link at 1 m, shortened phases, bit-exact model | every pair follows the partner | PASS, every pair under 5 % symbol errors and above 30 dB | `make test` (`dv/targets/test_link.py`) |
+| Bit-exact match, reduced size, top-level tests | every output, every symbol | every reduced top-level test of `make test` passes (28 in the two top-level groups), among them the master-role cases steady code and two forward realignments with the hold step, the shortest start-up and restarts inside a clear round. The slow case `working_link` brings up a master-role link on 1 m and follows a far-end step (1,136 s). The five crossing cases stay marked slow and expected to fail (known issues) | `make test`, `make test-full` |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | not re-run on this landing, whose area rework changed the lanes of the cancellers, LMS engine, FFE and slicer | `make test-full` |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments | proof | PASS, bounded at depth 15, which does not reach every request-to-slot offset (depth 19 would) | `make formal` (`coef_readback`) |
 | Formal: deskew FIFO order and depth | proof | PASS, bounded at 30 cycles, full size, no realignments | `make formal` (`deskew`) |
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, bounded at 18 cycles with the FIFO built for a largest depth of 2 | `make formal` (`deskew_realign`) |
-| Mutants | 30 rows, at most 2 waived | 28 of 30 killed, M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`). M27's line went with the rewrite of the timing loop and M32 was drawn in its place | `make mutants` |
-| Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing (last figure from the unit benches: 92.6 % of lines, 84.7 % of branches) | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | not met: 0.1575 mm2 for the RTL at the start of this work (per unit below). After that run the LMS update stage was reworked (plain adds where the slack allows, floor and rounding bit from one shift), which took lor_lms in unit synthesis from 41,807 um2 and -148.4 ps to 36,583 um2 and +221.3 ps (`syn/unit_synth.sh lor_lms`). A second `make synth` on the RTL with the master role was started, but it was stopped unfinished after 1 h 45 min to leave the machine to the CI run | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | met on that run: worst +104.7 ps (APB read path from `paddr_i` to `prdata_o`), worst inside a unit `lor_lms` at +157.1 ps. The RTL of this landing has not been timed in `make synth` | `make synth` |
+| Mutants | 30 rows, at most 2 waived | 28 of 30 killed, M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
+| Coverage of `rtl/` | 90 % of lines and branches | 99.5 % of lines (1,837 of 1,847) and 99.0 % of branches (759 of 767) after the exclusions of `dv/coverage/exclusions.tsv` (86.2 % and 78.5 % before them), from 43 of the 45 runs of the four test groups. The run was made before the restore timer went into `lor_ted`, and its two failed runs (a dropped test entry and a model fault, both since fixed) are not counted | `make coverage` |
+| Standard-cell area, full size | at most 0.15 mm2 | not met. `make synth` on the RTL this landing started from gave 0.1604 mm2 (per unit below), where the canceller shift and guard copies of the master role had added about 9,000 um2 to lor_ec and lor_next. The rework of this landing then took out, in unit synthesis (`syn/unit_synth.sh`), 6,107 um2 of lor_lms, 2,024 um2 of lor_ec and lor_next together and 707 um2 of lor_slicer, lor_ffe and lor_mon, while the data-mode detector added 296 um2 to lor_ted, which puts this landing near 0.152 mm2. That is an estimate: a `make synth` of this landing's RTL (before the restore timer) was started and had not finished when the landing closed | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | met on the `make synth` run above: worst +43.2 ps (APB read path from `paddr_i` to `prdata_o`), worst inside a unit `lor_lms` at +161.1 ps. After the rework, unit synthesis gives lor_ec +235.7, lor_next +370.2, lor_slicer +380.1 and lor_ted +232.9 ps. The timing run of the reworked lor_lms did not finish, so its slack is not known | `make synth` |
 
-The target runs and the register sets that were tried are described in
-`dv/targets/README.rst`.
+The target runs, the 100 m error budget and the register sets that were tried
+are described in `dv/targets/README.rst`.
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-figures are for the RTL at the start of this work, before the master role,
-the timing-loop hold and the DFE fraction bits.
+figures are for the RTL that this landing started from, with the master role,
+the timing-loop hold and the DFE fraction bits, before the area rework.
 
 | Unit | Area (um2) | Worst slack (ps) |
 | --- | --- | --- |
-| lor_lms | 52,068 | +157.1 |
-| lor_ec | 45,010 | +466.5 |
-| lor_next | 31,000 | +469.3 |
-| lor_slicer | 9,327 | +355.3 |
-| lor_afe_if | 7,179 | +673.7 |
-| lor_ffe | 5,858 | +457.2 |
-| lor_rxfront | 3,356 | +493.8 |
-| lor_mon | 2,035 | +330.4 |
-| lor_csr | 1,029 | +563.7 |
-| lor_seq | 357 | +407.8 |
-| lor_ted | 232 | +593.1 |
-| Total | 157,454 (0.1575 mm2) | +104.7 (top-level ports) |
+| lor_ec | 50,394 | +475.4 |
+| lor_lms | 44,351 | +161.1 |
+| lor_next | 34,644 | +506.2 |
+| lor_slicer | 10,457 | +332.5 |
+| lor_afe_if | 7,268 | +559.4 |
+| lor_ffe | 5,944 | +404.7 |
+| lor_rxfront | 3,363 | +572.5 |
+| lor_mon | 2,049 | +325.6 |
+| lor_csr | 1,050 | +498.6 |
+| lor_ted | 505 | +627.9 |
+| lor_seq | 364 | +417.2 |
+| Total | 160,391 (0.1604 mm2) | +43.2 (top-level ports) |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| The data-mode SNR target is missed at every length, the 100 m link is not held and jitter is not measured (figures above) | Two rounds of link work were made: the structural changes of the previous landing (main tap 4, first-precursor detector, step normalization, unbiased gain rounding) and, in this one, the timing-loop hold with its half-symbol step, rounded loop shifts and DFE taps with two fraction bits. The 1 m gap fell from 11.7 to 1.6 dB and 30 m now holds data mode, but the bit-exact model stays 1.4 to 1.6 dB under the double-precision one (its reference pair is about 6 dB under the other pairs at 1 m, not located), and at 100 m both models reach data mode within the start-up budget and then lose it. Seeds 2 and 3 and the half-symbol skew were run only in the bound and in single double-precision runs |
-| A pair can stay under the 31.1 dB need at 30 m (30.7 dB bit-exact on pair 3) and a pair other than the reference pair can lock to the worse symbol alignment | Nothing in the structure picks each pair's better alignment (review case R3-2 in `doc/design_review.rst`). Pairs 1 to 3 also lose 4 to 7 dB of training error in the NEXT state in both models, cause not found |
-| The hold keeps the timing loop still while the reference pair trains | With the partner at +/-100 ppm the phase then slides by about 0.1 UI per 1,000 windows, so the jitter target needs a hold that tracks frequency |
-| The MSE thresholds of the convergence-driven phases and of the export check reset to 0 | No threshold set has been tuned while the 100 m link does not hold, so the phases run on their timers |
-| No top-level test has taken the loop across a symbol boundary yet | Five of the six master-role cases (`test_master`) steer the loop with far-end phase steps, which needs a working link, and their short start-ups do not give one. They are marked slow and expected to fail until they are rebuilt on a full start-up. The realignment rules are covered by the unit benches of the cancellers, LMS, slicer, FFE, output side and timing loop, by the model tests and by the deskew proof. `dv/targets/master_100m.py` ran on the model before the last loop changes and the link was not held across the step |
-| The slow test `test_link_after_full_startup[pair_skew_link]` fails | Seen once after 1,035 s, stopped before its reason was printed. The other slow cases were not run on this landing |
-| The full-size bit-exact runs were not re-run on this landing | They passed on the previous landing's RTL. The master role, the hold and the DFE fraction bits change lor_ted, the cancellers, the slicer, the LMS engine and the output side |
-| Standard-cell area is over 0.15 mm2 | `make synth` gave 0.1575 mm2 on the RTL at the start of this work, most of the growth being lor_lms (39,399 um2 two landings ago, 52,068 now) with the coefficient window, step normalization and prefix adders. The LMS update rework saves about 5,200 um2 in unit synthesis. The canceller shift muxes, the master-role logic and the wider DFE taps add area, and `make synth` has not been run to the end on the current RTL, so its total is not known |
+| The data-mode SNR target is missed at every length and jitter is not met (figures above) | Three rounds of link work were made. The last one found why 100 m lost data mode (the rebuilt symbol behind a feedback filter that is not minimum phase, design review L-1) and now holds it, with the two models 0.8 dB apart at 100 m and 0.9 dB at 30 m. At 1 m the bit-exact model moved from 1.6 to 3.8 dB under the double-precision one with the new data-mode detector (pairs 1 to 3 at about 49 dB), not located. The 100 m error budget in `dv/targets/README.rst` puts most of the error in equalizer bias (FFE and DFE 2.4 to 4.0 dB above their least-squares solution) and echo beyond the 224 taps |
+| At 100 m pairs 0 and 3 stay under the 31.1 dB need, and pairs sampled half a symbol off the reference pair fail | Nothing in the structure picks each pair's better symbol alignment (review case R3-2). The slow test `test_link_after_full_startup[pair_skew_link]` fails for this reason: design and model agree in all 73,260 windows, but pairs 1 to 3 (2.5, 0.5 and 1.5 symbols of skew) reach only 24 dB and 52 to 55 % right decisions on 1 m |
+| The link is lost at +/-100 ppm | The hold keeps the timing loop still while the reference pair trains, so the phase slides with the partner's offset. `jitter.py` loses the link at both offsets |
+| The MSE thresholds of the convergence-driven phases and of the export check reset to 0 | No threshold set has been tuned, so the phases run on their timers |
+| No top-level test has taken the loop across a symbol boundary in data mode, or backward | Five of the master-role cases (`test_master`) steer the loop with far-end steps and stay marked slow and expected to fail. The slow case `working_link` gives them a working link on 1 m in about 22,000 windows, but there the loop does not follow a far-end step of a fifth of a symbol, and a forward crossing in the model restored stale guards and lost the link, which the restore timer (design review L-2) fixes in the model with a slow far-end ramp. The cases have not been rebuilt on those settings. The realignment rules are covered by the unit benches of the cancellers, LMS, slicer, FFE, output side and timing loop, by the model tests and by the deskew proof |
+| The master role does not hold the link through a far-end step at 30 or 100 m | See the master-role row above. The step is larger than the loop follows, and at 100 m pair 3 is lost before the step |
+| The full-size runs were not re-run on this landing | The full-size top-level build did not finish on the loaded machine, and the full-size unit benches of the cancellers and LMS engine were not run either. Their reduced builds and every reduced top-level test pass, and the new LMS multiplier was compared with a*b for every 14 x 13 bit operand pair |
+| Standard-cell area is over 0.15 mm2 | Two rounds of area work were made: the LMS update stage in the previous landing and, in this one, the lanes of the LMS engine, cancellers, FFE and slicer. `make synth` measured 0.1604 mm2 on the RTL before this round, and unit synthesis puts the RTL of this landing near 0.152 mm2, still over. The largest growth is the realignment shift of every canceller tap (about 9,000 um2). Shifting the transmit-line read position instead of the coefficients would take most of it back, but changes the canceller structure and its review |
 | The readback proof is bounded at depth 15 and the deskew proof with realignments is built for a largest depth of 2 | Depth 19 and the full-size FIFO do not finish in CI time |
-| CI is close to its half-hour aim | The last run took 27.7 minutes and one on a loaded machine 32.4 minutes, most of it in the two top-level groups. A machine with two cores has not been tried |
-| The full-size runs and the target measurements are not in CI | Each takes 10 minutes or more, so they run with `make test-full` and `make targets`. CI runs the 1 m closed-loop link check |
-| Coverage is not in CI and was not measured on this landing | Its coverage build of the reduced top level compiled for over half an hour. The unit benches gave 92.6 % of lines and 84.7 % of branches on the previous landing |
-| The full-size deskew proof without realignments is slow | It took 20 minutes on the loaded machine |
+| CI is over its half-hour aim on a shared machine, and coverage is not in CI | The last run took 41.3 minutes on a machine shared with a synthesis run, and the one before it 27.7 minutes on an unshared machine. The two top-level groups take most of it. Running the test groups with coverage builds instead of plain ones would cost about the same, but the coverage build of the reduced top level took 17 to 25 minutes on the loaded machine, so it was not put into CI untried. A machine with two cores has not been tried |
+| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation`. RESTARTS would need 786,000 windows, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test (the coverage misses) |
+| The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
+| `lor_ffe_booth` repeats the compressor chain of `lor_booth_mul` | The FFE and rebuild lanes need the product with its sign bias left in, which `lor_booth_mul` does not offer. One multiplier with a bias option would serve both |
 | `make pnr` not run | The release flow is not reached yet |
-| The new counters saturate at 65535 without a test that drives them there | RESTARTS counts start-up restarts and retrains |
-| No long data-mode run checks that the phase and FFE taps stay bounded (DR-5) | Not written yet |
