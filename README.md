@@ -186,7 +186,7 @@ the timing-loop hold and the DFE fraction bits, before the area rework.
 | The MSE thresholds of the convergence-driven phases and of the export check reset to 0 | No threshold set has been tuned, so the phases run on their timers |
 | No top-level test has taken the loop across a symbol boundary in data mode, or backward | Five of the master-role cases (`test_master`) steer the loop with far-end steps and stay marked slow and expected to fail. The slow case `working_link` gives them a working link on 1 m in about 22,000 windows, but there the loop does not follow a far-end step of a fifth of a symbol, and a forward crossing in the model restored stale guards and lost the link, which the restore timer (design review L-2) fixes in the model with a slow far-end ramp. The cases have not been rebuilt on those settings. The realignment rules are covered by the unit benches of the cancellers, LMS, slicer, FFE, output side and timing loop, by the model tests and by the deskew proof |
 | The master role does not hold the link through a far-end step at 30 or 100 m | See the master-role row above. The step is larger than the loop follows, and at 100 m pair 3 is lost before the step |
-| The full-size runs were not re-run on this landing | The full-size top-level build did not finish on the loaded machine, and the full-size unit benches of the cancellers and LMS engine were not run either. Their reduced builds and every reduced top-level test pass, and the new LMS multiplier was compared with a*b for every 14 x 13 bit operand pair |
+| The full-size top-level runs were not re-run on this landing | The full-size top-level build did not finish on the loaded machine. The full-size unit benches of the echo and NEXT cancellers and of the LMS engine pass on the reworked lanes (`make test-full`, 4 tests, 819 s), every reduced top-level test passes, and the new LMS multiplier was compared with a*b for every 14 x 13 bit operand pair |
 | Standard-cell area is over 0.15 mm2 | Two rounds of area work were made: the LMS update stage in the previous landing and, in this one, the lanes of the LMS engine, cancellers, FFE and slicer. `make synth` measured 0.1604 mm2 on the RTL before this round, and unit synthesis puts the RTL of this landing near 0.152 mm2, still over. The largest growth is the realignment shift of every canceller tap (about 9,000 um2). Shifting the transmit-line read position instead of the coefficients would take most of it back, but changes the canceller structure and its review |
 | The readback proof is bounded at depth 15 and the deskew proof with realignments is built for a largest depth of 2 | Depth 19 and the full-size FIFO do not finish in CI time |
 | CI is over its half-hour aim on a shared machine, and coverage is not in CI | The last run took 41.3 minutes on a machine shared with a synthesis run, and the one before it 27.7 minutes on an unshared machine. The two top-level groups take most of it. Running the test groups with coverage builds instead of plain ones would cost about the same, but the coverage build of the reduced top level took 17 to 25 minutes on the loaded machine, so it was not put into CI untried. A machine with two cores has not been tried |
