@@ -63,8 +63,10 @@ repository yet.
        together, and the erasure bit travels with its symbol.
      - Slicer unit bench (per-pair switch with skew); top-level random runs
        with skew and pair map; model test of maximum skew with a swapped pair
-       map through a realignment. The top-level ``skewed_swap`` case cannot
-       reach a crossing yet
+       map through a realignment, front-end bench with depths 0 to 14 through
+       line moves and alignment changes. The top-level ``skewed_swap`` case
+       crosses with depths 0, 0, 12 and 0 and swapped pairs, and the
+       placeholder of the depth-12 pair leaves 12 reads after the others
    * - DR-5
      - With the FFE main tap fixed and a gain loop, gain times the FFE still
        spans every response, so phase and taps drift together until taps
@@ -82,9 +84,9 @@ repository yet.
      - High
      - Every group keeps adapting decision-directed after its start. The
        specification budgets each phase, 328,256 symbols in all.
-     - Start-up target on the model (``make targets``), which reaches the
-       data state in time but is missed because the 100 m link does not
-       converge (README known issues). The 1 m closed-loop link check
+     - Start-up target on the model (``startup_100m.py``): data state at
+       window 328,195 with the decisions following the partner at the
+       register reset values. The 1 m closed-loop link check
        (``dv/targets/test_link.py``) holds data mode
    * - DR-7
      - A full-size closed-loop start-up in Verilator takes minutes and about
@@ -103,23 +105,31 @@ repository yet.
        by two places with a zero, and the erasure placeholder joins after
        the slicer. Changed by case M-1: the gap is closed behind the main
        tap only.
-     - FFE and output-side unit benches, model tests of the path length.
-       The top-level ``path_length`` case is marked slow and expected to
-       fail, because it cannot reach a crossing yet
+     - FFE and output-side unit benches, model tests of the path length,
+       top-level ``path_length`` (held reference word) and the slow
+       ``path_length_link`` (round trip on a working 1 m master link), in
+       which index n leaves in window n + 12 + d_p - a_p again after the
+       round trip
    * - DR-9
      - The phase jitters around a symbol boundary. A shift down drops tap 0,
        the shift back zero-fills it, a tap that crosses into the tail loses
        its low bits, and two crossings within the AFE latency need two
        pending shifts.
      - High
-     - Crossing hysteresis, the code is held for the AFE latency after a
-       crossing, and a guard copy of the dropped tap and of the full-width
-       boundary tap restores a reverse shift exactly.
-     - Canceller unit tests ``shift_rules`` and ``shift_stream`` (restore,
-       zero fill, boundary guard, 55 random realignments against the
-       convolution), timing unit tests of the hold and hysteresis, model
-       tests, and top-level ``test_master[hold_forward]`` (two forward
-       realignments, bit-exact). No top-level test crosses back yet
+     - Crossing hysteresis, and the code is held for the AFE latency after a
+       crossing. The guard copies of the first design are gone: a
+       realignment now moves the four transmit delay lines instead of the
+       coefficients, so no tap is dropped or converted and a crossing
+       straight back restores the old alignment exactly (R4-1, R4-2).
+     - Canceller unit tests ``line_moves``, ``line_round_trip`` and
+       ``line_stream`` (every estimate against the convolution with the
+       moved line, round trips exact, 169 random moves), timing unit tests of
+       the hold and hysteresis, model test, top-level ``two_backward`` (two
+       backward crossings and one straight back, every estimate checked
+       against an independent convolution of the read-back taps) and
+       ``cross_both_ways``
+       ``test_straight_back_returns_every_estimate``. No top-level test
+       crosses back (README known issues)
    * - DR-10
      - A clip freeze holds qualify low while software writes echo tap 40.
        The update is skipped, so the write is lost and APB still answers
@@ -130,7 +140,7 @@ repository yet.
        the next round.
      - LMS unit bench (``window_collisions``, ``window_frozen_groups``,
        ``window_unqualified``), the write-ownership assertions of the LMS
-       checker, the bounded readback proof and the top-level
+       checker, the readback proof and the top-level
        ``test_coefficient_window``, and the LMS unit test ``window_realign``
        for a write that straddles a realignment
    * - DR-11
@@ -177,9 +187,10 @@ repository yet.
      - After a backward wrap the surplus symbol leaves with a second valid
        pulse in a spare cycle, so every FIFO returns to its programmed depth.
        Stated in the specification.
-     - Output-side unit bench (second reads, placeholders), the bounded
-       ``deskew_realign`` proof at a largest depth of 2, model test of two
-       backward realignments. No top-level test yet
+     - Output-side unit bench (second reads, placeholders), the
+       ``deskew_realign`` proof (k-induction at the full size, depths 0 to
+       14), model test of two backward realignments. No top-level test
+       crosses a boundary (README known issues)
    * - R2-3
      - A fault 10 m down the cable returns near tap 20, in the head bank,
        but the diagnostics search only the tail bank and report a smaller
@@ -288,10 +299,11 @@ window while the specification's Master role section was written.
        backward one. The end guard still holds the tap dropped before the
        restart and would bring it back into the cleared canceller.
      - Medium
-     - A realignment restores only when the previous one went the other way
-       with no restart between them, and ``lor_ted`` sends that flag.
-     - Canceller unit tests of restore and zero fill, timing unit tests of
-       the restore flag over a restart
+     - First a restore flag from ``lor_ted``. Since the lines move instead
+       of the coefficients there is no end guard, and a restart walks the
+       line offset back to 0 one place per window.
+     - Canceller unit test ``line_moves`` (walk back from +2 and -2), model
+       test ``test_walk_back_after_a_failed_export_check``
    * - M-4
      - A restart clears the phase while its whole-symbol part is nonzero,
        which looks like a crossing and would shift the cleared cancellers.
@@ -330,8 +342,13 @@ faults that the reviewer showed, with the fix that was made.
        lock on the symbol with the largest sample, and nothing picks the
        better alignment.
      - High
-     - Not fixed (known issues)
-     - ``bound.py``
+     - Each pair other than the reference pair moves to the other alignment
+       in training when its first precursor asks for it (specification,
+       Symbol alignment). At half skew on 1 m the moved pairs 1 and 2 stay
+       3.6 and 3.8 dB short of the criterion (README known issues).
+     - ``bound.py``, ``snr.py --half-skew --against-bound`` at 1 and 30 m,
+       seed 1 (``dv/targets/README.rst``, Symbol alignment with half-symbol
+       skew). The 30 m channel of seed 3 has not been run with the alignment
    * - R3-3
      - With the hold counter cleared by a restart, a crossing can land
        inside the restart clear round and leave taps uncleared.
@@ -425,10 +442,13 @@ specification, and the models, the RTL and the unit tests changed with it.
        earlier. The stale head tap raised the echo residual from about 3 to
        10 LSB rms and the link was lost after the crossing.
      - High
-     - A crossing restores only while a timer of enabled windows since the
-       last realignment is below 1023.
-     - Model test ``test_restore_only_soon_after_the_previous_realignment``,
-       timing unit test ``restore_only_soon_after``
+     - First a restore timer. Since then a realignment moves the transmit
+       delay lines, no guard exists and nothing stale can come back, so the
+       timer is gone as well.
+     - Model test ``test_straight_back_returns_every_estimate``, canceller
+       unit test ``line_round_trip``, ``master_100m.py --length 30
+       --approach 64`` (one forward crossing in data mode, dip 0.45 to
+       0.59 dB, recovered in 256 windows)
    * - L-3
      - A restart decided before the previous restart's clear round had ended
        replaced that round in the model and in the LMS checker, while the
@@ -437,3 +457,195 @@ specification, and the models, the RTL and the unit tests changed with it.
      - The model and the checker keep one clear round per restart.
      - Model test ``test_a_restart_inside_a_clear_round_keeps_that_round``,
        top-level ``restart_in_clear_round``
+
+Review of the line move, the slave frequency and the symbol alignment
+---------------------------------------------------------------------
+
+The third change of the plan moves the transmit delay lines at a
+realignment, keeps the slave's phase turning at its acquired frequency through
+every hold, narrows the loop in gears, and lets each pair other than the
+reference pair pick its symbol alignment. A reviewer of the changed plan found
+R4-1 to R4-5 before the work began. A second reviewer, with only the
+requirements, the specification and the interface document, worked the
+written rules through window by window afterwards and found R5-1 to R5-10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - With the lines moved a coefficient keeps its physical echo delay, so
+       the span that the taps cover moves with the offset. After two
+       forward crossings an echo onset one symbol after nominal tap 0 is
+       no longer cancelled.
+     - High
+     - The lines read with a look-ahead of two words. The interface asks
+       for an AFE latency of 4 to 5 symbols, which puts the onset at tap 2
+       or later at nominal, and the channel uses 5.
+     - Convolution checker through every line move (canceller unit bench),
+       ``test_channel.py`` span check at offsets -2 and +2. At 100 m the far
+       end's echo tail reaches past the last tap, 31 to 35 dB under the far-end
+       signal against the 41.1 dB limit, expected to fail (README known
+       issues)
+   * - R4-2
+     - Master role with a reference pair that cannot train. The half-symbol
+       search walks the phase forward until the line offset reaches its
+       limit, and a restart keeps the offset, so every later start-up begins
+       at the wall.
+     - High
+     - The search step flips bit 23 of the phase and never changes its
+       whole-symbol part, a restart walks the line back to 0, and a
+       crossing out of -2 to +2 is blocked with the integrator held, a
+       status bit and an interrupt, and restarts the start-up before data.
+     - Model tests ``test_block_before_data_restarts``,
+       ``test_block_in_data_only_holds``, ``test_hold_step_keeps_the_whole_symbols``,
+       timing unit tests ``line_range_blocks_at_both_ends`` and
+       ``hold_step_flips_the_half_symbol_master``, top-level
+       ``test_master[hold_search]``, ``blocked_edge`` (a block at -2 in data
+       holds with ``STATUS.LINE_BLOCK`` and its interrupt, and a later restart
+       walks the offset back to 0) and ``blocked_startup`` (a block at +2
+       before data restarts the start-up)
+   * - R4-3
+     - A slave at +100 ppm enters quiet, or retrains from the echo state
+       where the loop is off. The phase freezes and the clock slips up to six
+       symbols before the loop runs again.
+     - High
+     - In the slave role the phase turns by the integrator in every window
+       of every state, and a hold stops only the detector's updates.
+     - Model tests ``test_flywheel_turns_the_phase_in_quiet_and_refresh`` and
+       ``test_flywheel_turns_through_an_echo_state_retrain``, timing unit test
+       ``slave_flywheel_in_every_state``, the +100 ppm target runs of
+       ``dv/targets/README.rst``
+   * - R4-4
+     - A pair at a programmed depth of 0 whose better alignment is one
+       symbol older needs a depth of -1, and one at 12 needs 13.
+     - Medium
+     - Every pair's depth is ``SKEW + 1 - a_p``, 0 to 14, with 16 entries
+       per FIFO.
+     - Slow top-level ``test_align_depths`` (reduced 1 m link, pairs at
+       ``SKEW`` 0 and 12 both move by -1 in training to FIFO depths 2 and
+       14). Its runs matched the model on every output, and every pair
+       followed the partner (99.88 % or more right), but the lane check
+       failed on depths written before the loop moved the phase. The
+       corrected check has not been run (``dv/targets/README.rst``). Model
+       test
+       ``test_depth_follows_the_alignment`` at SKEW 0 and 12, front-end
+       bench (depths 0 to 14), ``deskew`` proofs at the full size. A move by
+       +1 at ``SKEW`` 0 (FIFO depth 0) is reached in the model test and the
+       unit benches only
+   * - R4-5
+     - A pair picks its alignment at 0.4 UI off while the shared phase is
+       still moving and ends on the worse alignment.
+     - Medium
+     - The check starts once the reference loop has settled (acquired in
+       the master role, released, in its last gear and a settle time in the
+       slave role) and repeats with hysteresis until the DFE starts.
+     - Model tests of the settle time, hysteresis and dwell, ``snr.py
+       --half-skew --against-bound`` at 1 m (the reference loop settles at
+       window 98,285 and the pairs move at 121,070 to 126,931, all to the
+       better alignment), slow top-level ``test_align_depths``. In a
+       reduced 1 m model run with the loop released at once, a half-symbol
+       pair settled with a small precursor and then lost the partner in
+       data mode, which the check never sees (README known issues)
+   * - R5-1
+     - Master role with a reference pair that is still held. The acquisition
+       counter counted every enabled window, and a held loop sits at
+       ``d = 0``, so ``PHASE_ACQUIRED`` set before the release, held ``I`` at
+       0 and slew-limited the follower, which then never reached the other
+       half of the symbol between two search steps.
+     - High
+     - Acquisition counts only the windows in which the loop runs, and a
+       search step clears the count.
+     - Model tests ``test_a_held_loop_is_never_acquired`` and
+       ``test_acquisition_holds_the_integrator``, timing unit bench (random
+       follower runs against its model)
+   * - R5-2
+     - ``TED_GEAR.STEP = 0`` read literally left the loop at the gains of
+       gear 0 and never set ``FREQ_LOCKED``.
+     - Medium
+     - Stated: with ``STEP = 0`` every window uses ``TED_KP`` and
+       ``TED_KI`` and every gear counts as the last.
+     - Model test ``test_gears_narrow_the_loop_and_set_freq_locked``, timing
+       unit test ``loop_with_gears``
+   * - R5-3
+     - Two pairs decide alignment moves four windows apart and a
+       coefficient-window write is carried at both, so it completes after
+       the interface's bound. A realignment next to them adds more carries.
+     - Medium
+     - A write is carried only by the event that concerns its tap. A
+       realignment carries the echo and NEXT writes and an alignment move
+       only the FFE and DFE writes of its own pair. Realignments are at least
+       19 windows apart and two moves of one pair at least 30, so no write
+       waits twice. The realignment's qualify block still skips the FFE and
+       DFE updates read in ``S - 2`` and ``S - 1``, which the line move does
+       not concern. That costs two windows of their adaptation at each
+       realignment and was left, because the same qualify gates the MSE
+       average and comes from the slicer.
+     - LMS unit tests ``window_moves_four_apart`` (moves of two pairs four
+       windows apart, three of them next to a realignment) and
+       ``window_align``, the completion-bound assertion of
+       ``lor_lms_coef_chk``, and the readback proof (``make formal``,
+       ``coef_readback``) with alignment blocks free
+   * - R5-4
+     - With ``DURATION_DFE`` under 3 a move decided in the last NEXT window
+       lands in the export state and changes the DFE taps that software
+       reads for the partner's precoder.
+     - Medium
+     - Not fixed. Listed in the README known issues. The register reset
+       values keep the DFE phase far longer. The window cannot help, because
+       the move itself changes the taps. The fix belongs in the check or the
+       sequencer (no check in the last two NEXT windows, or an export that
+       waits for the move).
+     - None
+   * - R5-5
+     - In the master role ``TED_ACQUIRE = 0`` never sets
+       ``PHASE_ACQUIRED``, so the alignment check never starts.
+     - Low
+     - Stated in the Acquisition section.
+     - Document change
+   * - R5-6
+     - The gear counter's value after software raises ``TED_KI`` past the
+       last gear was not defined.
+     - Low
+     - Stated: the counter counts only while a shift is possible and so never
+       passes ``STEP - 1``.
+     - Timing unit test ``slave_gears_step_up``
+   * - R5-7
+     - ``DURATION_AGC`` under 19 lets echo updates read regressors during
+       the walk back after a restart, one or two symbols off.
+     - Low
+     - Not fixed. The register reset value (8,192 windows) keeps the walk
+       inside AGC. The walk's last line move is held from window ``W + 6`` of
+       the restart window ``W``, so skipping the echo and NEXT updates read
+       in ``W + 5`` to ``W + 18`` would cover every value. It was not made,
+       because the model's engine step would need the restart windows as
+       well, and it changes the start-up of every test that runs a short AGC
+       phase after a restart.
+     - None
+   * - R5-8
+     - A diagnostics search started during the walk back reports a tap of
+       the old offset with the new one.
+     - Low
+     - Not fixed. Listed in the README known issues. The search reads the
+       taps in ``lor_mon_diag`` and the offset in its distance, so the fix is
+       a search that starts once the line offset equals the follower's
+       position, outside the LMS engine and the window.
+     - None
+   * - R5-9
+     - In the slave role the search step moves the code by exactly half the
+       code range, which has no short way round.
+     - Low
+     - Stated in the interface: the AFE takes that change toward the new
+       code, and the channel model does so.
+     - Slave-role target runs
+   * - R5-10
+     - Only a least AFE latency was stated, and a longer one puts the 100 m
+       echo outside the span at every offset.
+     - Low
+     - The interface states 4 to 5 symbols.
+     - Document change

@@ -136,6 +136,22 @@ Ports
 Multi-pair ports are packed vectors with pair (or lane) 0 in the least
 significant bits.
 
+The AFE's transmit-to-ADC latency must be at least 4 symbols (20 ns). The echo
+and NEXT of the transmit word sampled at strobe ``m`` must start at least
+4 UI after the instant at which ADC word ``m`` is sampled with the phase code
+at 0. The cancellers read the transmit line with a look-ahead of two words, so
+at nominal line offset this places the onset at canceller tap 2 or later, and
+at the largest offset of +2 still at tap 0 or later. The latency must also be
+at most 5 symbols, because the echo of the far end of a 100 m cable arrives
+about 202 symbols after launch and must end inside the 224 taps at every line
+offset. The channel model of the testbench uses 5 symbols.
+
+In the slave role the AFE builds the PHY clock from the phase code and must
+take every code change the short way round. The one change of exactly half a
+symbol (512 codes), which the timing loop's half-symbol search makes while it
+is held, is taken toward the new code without a wrap, so the search moves the
+clock between two instants and never slips a whole symbol.
+
 Resets
 ------
 
@@ -202,17 +218,19 @@ its value while ``PSEL`` is low.
      - 0
      - [3:0] STATE, [4] EXPORT_READY (state is export), [5] DP_READY,
        [6] DATA_MODE (state is data, quiet or refresh), [7] PHASE_ACQUIRED,
-       [8] DIAG_BUSY, [12+p] MSE_ALARM of pair p
+       [8] DIAG_BUSY, [9] LINE_BLOCK, [10] FREQ_LOCKED (slave role, the timing
+       loop is released and in its last gear), [11] ALIGN_DONE,
+       [12+p] MSE_ALARM of pair p
    * - 0x000C
      - IRQ_STATUS
      - W1C
      - 0
-     - [8:0] interrupt bits, listed under Interrupts
+     - [9:0] interrupt bits, listed under Interrupts
    * - 0x0010
      - IRQ_ENABLE
      - RW
      - 0
-     - [8:0] enable of the IRQ_STATUS bit in the same position
+     - [9:0] enable of the IRQ_STATUS bit in the same position
    * - 0x0014
      - DURATION_AGC
      - RW
@@ -277,7 +295,7 @@ its value while ``PSEL`` is low.
    * - 0x0048
      - LOOP_GAIN
      - RW
-     - 0x0C03060A
+     - 0x0A03060A
      - [4:0] GAIN_SHIFT, [12:8] BLW_SHIFT, [20:16] TED_KP, [28:24] TED_KI
    * - 0x004C
      - GAIN_INIT
@@ -328,7 +346,8 @@ its value while ``PSEL`` is low.
      - PHASE
      - RO
      - 0
-     - [9:0] phase code
+     - [9:0] phase code, [18:16] LINE_OFFSET (signed), [27:24] GEAR (timing
+       loop gear, slave role)
    * - 0x00A8 + 4p
      - GAIN_p
      - RO
@@ -354,22 +373,22 @@ its value while ``PSEL`` is low.
    * - 0x00CC
      - MSE_THRESH_FFE
      - RW
-     - 0
+     - 50
      - Convergence threshold of the FFE phase
    * - 0x00D0
      - MSE_THRESH_NEXT
      - RW
-     - 0
+     - 8
      - Convergence threshold of the NEXT phase
    * - 0x00D4
      - MSE_THRESH_DFE
      - RW
-     - 0
+     - 8
      - Convergence threshold of the DFE phase
    * - 0x00D8
      - MSE_THRESH_DATA
      - RW
-     - 0
+     - 1024
      - Threshold of the check at the end of the DFE phase
    * - 0x00DC
      - ALARM_CTRL
@@ -419,7 +438,29 @@ its value while ``PSEL`` is low.
      - DIAG_DISTANCE
      - RO
      - 0
-     - [23:0] DIAG_TAP times TAP_LENGTH
+     - [23:0] distance of the reflection in TAP_LENGTH units
+   * - 0x010C
+     - ALIGN
+     - RO
+     - 0
+     - [2p+1:2p] symbol alignment of physical pair p, signed (-1, 0 or +1)
+   * - 0x0110
+     - ALIGN_CTRL
+     - RW
+     - 0x1014A680
+     - [0] ENABLE, [7:4] DWELL (the check must ask for a move in 2^DWELL
+       consecutive windows), [11:8] MINUS and [20:16] PLUS (first-precursor
+       levels in sixteenths of the main tap, 0 turns that direction off),
+       [15:12] LEVEL (the pair's MSE must be under 2^LEVEL, 0 drops the
+       condition), [31:24] SETTLE (slave-role settle time, units of 256
+       windows)
+   * - 0x0114
+     - TED_GEAR
+     - RW
+     - 0
+     - [4:0] KP_ACQ and [12:8] KI_ACQ (slave-role timing loop gains of gear
+       0), [31:16] STEP (running windows per gear, 0 runs at ``TED_KP`` and
+       ``TED_KI`` at once)
    * - 0x8000 to 0xFFFC
      - coefficient window
      - RW
@@ -429,12 +470,30 @@ its value while ``PSEL`` is low.
 The timing, threshold, alarm and diagnostics fields are used as the
 specification states in its Timing loop, Sequencer and Monitor sections,
 which also give the units of the MSE thresholds and the format of ``SNR_p``.
+The alignment fields and ``STATUS.ALIGN_DONE`` are defined in its Symbol
+alignment section.
+
+The PCS sees every lane at a fixed latency. An alignment of +1 decides each
+symbol one index later and takes one symbol off the pair's FIFO depth
+(``SKEW`` plus one minus the alignment), so a partner symbol reaches the PCS
+in the same window whatever alignment the pair takes, and the first precoded
+symbol still falls in window ``T_a + 32``. Alignment moves happen only in
+training, before ``STATUS.ALIGN_DONE`` is set, and each can repeat or skip one
+training symbol on its lane. ``ALIGN`` is final once ``ALIGN_DONE`` reads 1,
+which is always the case by the export state.
+
 A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start
 high for exactly one window, the window in which that write takes effect
 under the rule above, together with the ``PAIR``, ``FIRST_TAP`` and
 ``TAP_LENGTH`` written with it. Two starts that would take effect in the same
 window give one start, and a start written while ``STATUS.DP_READY`` is low is
 dropped.
+
+``STATUS.LINE_BLOCK``, ``PHASE.LINE_OFFSET`` and the line offset in
+``DIAG_DISTANCE`` follow the specification's Range of the line offset and
+Cable diagnostics subsections, and ``PHASE.GEAR``, ``STATUS.FREQ_LOCKED`` and
+``TED_GEAR`` its Slave role subsection of the Timing loop. Every status field
+shows the value held in the window of the read.
 
 Interrupts
 ----------
@@ -479,6 +538,10 @@ Interrupt events table (Sequencer section).
    * - 8
      - DIAG_DONE
      - A diagnostics search finishes
+   * - 9
+     - LINE_BLOCK
+     - A run of timing-loop crossings blocked at the end of the line range
+       begins
 
 Coefficient window
 ------------------
@@ -518,13 +581,23 @@ section. The DFE block is addressed by logical lane, so it follows
 ``PAIR_MAP``. For example, FFE tap 3 of physical pair 2 is at 0xA08C, and the
 first DFE tap of logical lane 1 is at 0xA180.
 
+An echo or NEXT tap index names the canceller's own register, and a
+realignment in the master role never moves a coefficient. Tap ``j``
+multiplies the transmit word ``2 + LINE_OFFSET + j`` symbols older than the
+ADC word it cancels, with ``LINE_OFFSET`` the field of ``PHASE``. So a
+reflection keeps its tap across a line move, and software that converts a tap
+to a delay adds ``2 + LINE_OFFSET``. For example, tap 40 read at a line offset
+of -1 covers the echo 41 symbols behind our transmit word.
+
 ``lor_csr`` passes a window access to ``lor_lms`` from its first access
 cycle and holds ``PREADY`` low until ``lor_lms`` answers. The access phase of
-a read lasts at most 17 cycles and that of a write at most 18, or 30 when
-a write in the master role waits a round next to a realignment. The
-specification's Coefficient window section derives these bounds and says
-which value a read returns and where a write lands. Plain registers keep zero
-wait states. An access completes with ``PSLVERR`` and without effect, and a
+a read lasts at most 17 cycles and that of a write at most 18. A write waits
+one round, and then lasts at most 30 cycles, when its slot falls next to an
+event that concerns its tap: a realignment in the master role for an echo or
+NEXT tap, or an alignment move of the tap's own pair for an FFE or DFE tap.
+No write waits twice. The specification's Coefficient window section derives
+these bounds and says which value a read returns and where a write lands.
+Plain registers keep zero wait states. An access completes with ``PSLVERR`` and without effect, and a
 read returns 0, in these cases:
 
 * the address is in the window but outside every block (for example echo

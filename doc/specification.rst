@@ -52,17 +52,17 @@ visible from window ``T + 2`` (the visibility delay ``K``).
 Start of operation
 ~~~~~~~~~~~~~~~~~~
 
-Every stream of an index below 0 is zero: the transmit and FFE lines reset to
-zero, the estimates held in windows 0 to 3 are zero and the slicer runs on
-``s = 0`` for the indices before 0, whose errors are never qualified. Loop
+Every stream of an index below 0 is zero: the transmit lines, their input
+buffers and the FFE lines reset to zero, the estimates held in windows 0 to 3
+are zero and the slicer runs on ``s = 0`` for the indices before 0, whose errors are never qualified. Loop
 state and the sequencer move only at window edges that end a window, so
 ``state[0]`` is idle and every loop value held in window 0 is its reset
 value. The gain is the one exception, since it loads ``GAIN_INIT`` at the
 edge before window 0 (see Front-end loops).
 
 ``SKEW`` and ``CTRL.REF_PAIR`` must only be written while the sequencer is
-idle. The data switch takes each pair's depth from the window of the
-announcement.
+idle. The data switch takes each pair's ``SKEW`` and alignment from the
+window of the announcement.
 
 Latency table
 ~~~~~~~~~~~~~
@@ -76,9 +76,10 @@ window in which each value is held.
    * - Value
      - Held in window
      - Notes
-   * - ``adc(n)``, transmit word ``t(n)`` at delay-line age 0
+   * - ``adc(n)``, transmit word ``t(n)`` into the line buffer
      - ``n``
-     - Line age ``a`` in window ``T`` holds ``t(T - a)``
+     - Line age ``a`` in window ``T`` holds ``t(T - 2 - o_line[T] - a)``
+       (see Line move)
    * - Canceller estimates ``ec(n)``, ``nx(n)``
      - ``n + 4``
      - Lanes read coefficients ``C[n]`` during window ``n``
@@ -92,8 +93,8 @@ window in which each value is held.
      - ``n + 9``
      - DFE taps read as ``B[n + 7]``
    * - PCS outputs of physical pair ``p``
-     - ``n + 11 + d_p``
-     - ``d_p`` is the pair's programmed deskew depth
+     - ``n + 12 + d_p - a_p``
+     - ``d_p`` is the pair's programmed ``SKEW``, ``a_p`` its alignment
    * - Phase and PGA codes
      - ``T``
      - The AFE applies them to ``adc(T + 4)``
@@ -102,7 +103,7 @@ Index ``n`` is decided in window ``n + 9``, and its cursor is ADC word
 ``n - 4`` (the FFE main tap). A phase step that the timing loop takes from
 that decision reaches the ADC word 18 symbols after the cursor word, which
 is under the 20-symbol limit of the architecture. The cursor word to PCS
-output is 15 to 27 symbols.
+output is ``16 + d_p - a_p`` symbols, 15 to 29.
 
 Numeric formats
 ---------------
@@ -169,21 +170,24 @@ last slot of lane 74 unused. A NEXT canceller has 16 lanes.
 
 The echo estimate of pair ``p`` is the exact sum
 
-``E = sum_{j<32} h_j t_p(n-j) + 2^2 sum_{32<=j<224} h_j t_p(n-j)``
+``E = sum_{j<32} h_j t_p(n-2-o_line[n]-j) + 2^2 sum_{32<=j<224} h_j t_p(n-2-o_line[n]-j)``
 
-where ``h_j`` is the stated coefficient, and ``ec_p(n) = sat(E, 27)``. Lane 10
-holds two head taps and one tail tap. The exact sum fits 33 bits, and no
+where ``h_j`` is the stated coefficient, ``o_line[n]`` is the line offset
+held in window ``n`` and ``ec_p(n) = sat(E, 27)``. Tap ``j`` reads line age
+``j`` (see Line move), so at nominal (``o_line = 0``) it meets ``t_p(n-2-j)``.
+Lane 10 holds two head taps and one tail tap. The exact sum fits 33 bits, and no
 intermediate sum may wrap.
 
 NEXT canceller ``c = 3 p + i`` (``i = 0, 1, 2``) cancels in receive pair ``p``
 the crosstalk of aggressor pair ``a``, the ``i``-th of the other three pairs in
 ascending order (for pair 1 these are 0, 2 and 3). Its estimate is
-``nx_c(n) = sat(2^2 sum_{j<48} m_j t_a(n-j), 27)``.
+``nx_c(n) = sat(2^2 sum_{j<48} m_j t_a(n-2-o_line[n]-j), 27)``.
 
 The transmit delay line of each pair is held once in ``lor_afe_if`` with
-``224 + 13 = 237`` ages, because the LMS engine reads tap ``j``'s regressor at
-age ``j + 13``. The 13 is the error latency of 9 windows plus the FFE main tap
-``M = 4``, since the error of index ``n`` belongs to ADC word ``n - M``.
+``224 + 13 = 237`` ages behind an input buffer of four words, because the LMS
+engine reads tap ``j``'s regressor at age ``j + 13``. The 13 is the error
+latency of 9 windows plus the FFE main tap ``M = 4``, since the error of index
+``n`` belongs to ADC word ``n - M``.
 
 Summing junction and digital gain
 ---------------------------------
@@ -222,6 +226,174 @@ The RTL takes ``M`` from ``FfeMainTap`` in ``lor_pkg`` and the precursor from
 ``FfeMainTap - 1``, so ``M`` can be moved (from 1 to 15) by that one constant.
 The regressor age of the cancellers and the transmit line depth follow from it,
 while the latency table does not change.
+
+.. _symbol-alignment:
+
+Symbol alignment
+~~~~~~~~~~~~~~~~
+
+Every pair other than the reference pair can sit anywhere within its symbol
+against the shared sampling phase. Near half a symbol off, two samples of
+each pulse are of similar size, and the decision-directed FFE settles with
+its cursor on the larger one even when the smaller one is the better cursor.
+On the 1 m channel with the other pairs half a symbol behind, a pulse has
+samples of 0.24 and 0.44 (relative units). With the cursor on 0.44 the next
+symbol's 0.24 is a precursor that the FFE must cancel, which reaches 25 dB.
+With the cursor on 0.24 the 0.44 is a postcursor that the DFE removes, which
+reaches 49 dB. Each such pair therefore picks its alignment ``a_p`` (-1, 0
+or +1, reset 0) during training. A move by ``delta`` (+1 or -1) changes the
+pair's FFE and DFE and its deskew depth, so that the pair decides every
+symbol ``delta`` indices later and the four output lanes stay aligned. The
+reference pair always has ``a_p = 0``.
+
+The first precursor shows the wrong alignment. With the cursor on the later,
+larger sample the FFE cancels the next symbol's first sample with a negative
+precursor (about -0.47 of the main tap in the example), and with the cursor
+well ahead of the peak it collects the larger later sample with a positive
+precursor above the main tap. On its better alignment a pair keeps the
+precursor small.
+
+The check
+^^^^^^^^^
+
+Let ``f`` be the stated value of FFE tap ``M - 1`` of pair ``p`` held in
+window ``T`` (the value the lanes read, ``reg >> 8``), and ``L = 256`` a
+sixteenth of the main tap. With the fields of ``ALIGN_CTRL`` held in window
+``T``, the direction asked for is
+
+* ``delta = -1`` when ``MINUS != 0``, ``f <= -L * MINUS`` and ``a_p > -1``,
+* else ``delta = +1`` when ``PLUS != 0``, ``f >= L * PLUS`` and ``a_p < 1``,
+* else none.
+
+The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
+``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the
+reference loop has settled (below), ``LEVEL`` is 0 or ``MSE_p[T] < 2^LEVEL``,
+``ALIGN_DONE`` is not held and ``T`` lies outside the block of a move of that
+pair. A dwell counter ``k_p`` (16 bits, reset 0) counts the consecutive
+active windows that ask for a direction:
+
+* in a window that is not active or asks for none, ``k_p[T+1] = 0``;
+* when ``k_p[T] + 1 >= 2^DWELL``, the pair moves by the ``delta`` of window
+  ``T`` and ``k_p[T+1] = 0``. Window ``T`` is the decision window ``T_d``;
+* otherwise ``k_p[T+1] = k_p[T] + 1``.
+
+A ``DWELL`` of 0 decides in the first window that asks. The two levels and
+the dwell give the hysteresis. A move by -1 leaves 0 in tap ``M - 1``, and a
+move by +1 leaves the old tap ``M - 2`` there, so the check asks again only
+once the LMS engine has driven the precursor past a level once more.
+
+``ENABLE`` resets to 0. On the 100 m channel of seed 1 the check moved pair 3,
+whose pulse needs no move, by -1 in the NEXT state, and the pair never
+trained again (``startup_100m.py`` with ``ENABLE`` set), so software turns
+the check on where pairs can sit about half a symbol apart. We have not yet
+found a rule that tells such a 100 m pair from a half-symbol one.
+
+The MSE condition lets the pair train on its present alignment first. Right
+after a move by -1 the gain loop raises the gain faster than DFE tap 1 can
+follow, and while the error is still large the slicer then falls back to the
+old alignment. In the double-precision model on the 1 m channel, one of three
+pairs moved at an MSE of about 40 dB (10,000 soft units squared) slid back
+that way, while all three held their new alignment when moved under the
+reset level of 2^10 (30 dB). The wait costs little. In the bit-exact model on
+the same channel the pairs reach the level 23,000 to 29,000 windows after
+the reference loop has settled, and with ``LEVEL`` 0 they move right after
+the settle time instead but end only 0.1 to 0.2 dB better in data mode.
+
+The reference loop has settled in window ``T`` when
+
+* in the master role, ``STATUS.PHASE_ACQUIRED`` is held in window ``T``;
+* in the slave role, the timing loop is released from its hold in window
+  ``T``, ``STATUS.FREQ_LOCKED`` is held in window ``T`` and the settle counter
+  ``u[T] >= 256 * SETTLE``. The counter (16 bits, saturating, reset 0) counts
+  up in every window in which the timing loop is enabled, released and
+  ``FREQ_LOCKED`` is held.
+
+A loop without gears counts as frequency-locked from its release, so with
+gears off the settle time runs from the release.
+
+The move
+^^^^^^^^
+
+A move decided in window ``T_d`` acts at the edge that ends window
+``T_d + 2``, so the lanes read the moved registers from window
+``X = T_d + 3`` on and ``a_p`` held from window ``X`` is the new value. With
+``c_k`` the full FFE registers and ``b_k`` the full DFE registers of the pair
+at that edge (after every write-back that lands there), the pair's registers
+from window ``X`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``delta``
+     - FFE tap ``k`` (``k != M``)
+     - DFE tap ``k``
+   * - +1
+     - ``c_{k-1}`` for ``k >= 1``, 0 for ``k = 0``
+     - ``b_k`` (unchanged)
+   * - -1
+     - 0 for ``k < M``, ``c_{k+1}`` for ``M < k < 15``, 0 for ``k = 15``
+     - ``2048 << 8`` for ``k = 1``, ``b_{k-1}`` for ``k >= 2``
+
+The main tap keeps its 4096. A move by +1 delays the whole filter by one
+index, so tap ``M + 1`` takes the old main value (1.0), the old first
+precursor is dropped and the DFE needs no change. A move by -1 cannot advance
+the filter the same way, because the old main value would have to land in
+tap ``M - 1`` and the old first postcursor on the fixed main tap. The old
+precursors only served the old cursor, so they are cleared. The old cursor
+becomes the first postcursor, so DFE tap 1 takes the training level (2048
+stated, 512 soft units) and the other DFE taps move one place along. Without
+that DFE start the slicer decides on the larger old cursor sample and the
+pair slides back. We tried keeping the old main value in tap ``M - 1``
+instead. In the double-precision model the pair then holds the new
+alignment, but the FFE takes far longer than the training phases to bring
+that tap down, and the error stayed near 33 dB. A move never touches the cancellers or the other pairs.
+
+Around the move the pair is handled as at a realignment:
+
+* ``Q_p[T]`` is low in the 29 windows ``T_d + 1`` to ``T_d + 29``. This skips
+  the pair's updates whose write-back lands at or after the move edge, and
+  every error of an index whose FFE output or DFE history straddles the move
+  (index ``X + 18``, held in window ``X + 27``, is the first qualified
+  again). The other pairs are not affected.
+* A coefficient window write to an FFE or DFE tap of the pair whose slot
+  falls in window ``T_d + 1`` or ``T_d + 2`` is carried to the same slot of
+  the next round. Writes to the cancellers and to the other pairs are served
+  in their first slot, because the move does not touch those registers. Reads
+  are served as usual, so a read in window ``T_d + 2`` returns the register
+  before the move.
+* The MSE average and the impulse counter of the pair skip the errors held in
+  its block windows.
+* The output side realigns the pair's FIFO to the new depth (see Output side).
+  A symbol of that lane may therefore repeat or be skipped at the PCS, which
+  carries no data in training.
+
+A check of another pair can decide during the block, since every move
+changes only its own pair's registers. For example, pair 1 decides in window
+``T_d`` and pair 2 in ``T_d + 4``, and software writes FFE tap 7 of both pairs
+with slots in ``T_d + 1``. The write to pair 2 is served in that slot. The
+write to pair 1 is carried to ``T_d + 5``, where the move of pair 2 lets it
+pass, so it waits one round and no more.
+
+Final choice, restart and retrain
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``STATUS.ALIGN_DONE`` is held in window ``T + 1`` when it is held in window
+``T``, or when ``state[T]`` is from DFE to refresh (5 to 9) and no move is in
+flight in window ``T`` (a move decided in ``T_d`` is in flight in windows
+``T_d + 1`` and ``T_d + 2``). No check is active once it is set, so
+``ALIGN`` is final while ``ALIGN_DONE`` reads 1. A retrain keeps ``a_p``,
+``ALIGN_DONE`` and the coefficients, because the equalizer is already on its
+alignment.
+
+A start-up restart clears ``a_p``, ``k_p``, ``u`` and ``ALIGN_DONE`` at the
+edge that ends the restart window ``W``, so they read their reset values from
+window ``W + 1``. The coefficients are not moved back, since the clear round
+zeroes them. A move whose edge is the end of ``W`` or later (decided in
+``W - 2`` or later) is dropped, but its block and its carry still apply. A
+move needs the FFE state, which begins at least ``DURATION_AGC +
+DURATION_ECHO`` windows after ``W``, so with those two durations adding up to
+16 or more no move falls into
+the clear round.
 
 Slicer
 ------
@@ -282,7 +454,8 @@ errors are never impulses, because there the error is the whole residual. The ef
 ``Q_p[T]`` that every consumer uses in window ``T`` is that bit for index
 ``T - 9``, and the clip block of the pair is zero, and the sequencer is not in
 quiet or refresh, and ``T`` lies outside the block of a realignment (see
-Adaptation around a realignment).
+Adaptation around a realignment) and outside the block of an alignment move
+of the pair (see :ref:`symbol-alignment`).
 
 The clip block is a counter per pair: ``cb[T+1] = 24 + CLIP.HOLD`` when
 ``adc(T)`` is -1024 or 1023, else ``max(cb[T] - 1, 0)``. A clipped word sits
@@ -311,10 +484,10 @@ shifts and ``c`` the full register:
      - Regressor
      - New register
    * - Echo tap ``j`` of pair ``p``
-     - ``t_p(T - 13 - j)``
+     - ``t_p(T - 15 - o_line[T] - j)``
      - ``c + rnd(e t, mu_p) - L(c)``
    * - NEXT tap ``j``, victim ``p``, aggressor ``a``
-     - ``t_a(T - 13 - j)``
+     - ``t_a(T - 15 - o_line[T] - j)``
      - ``c + rnd(e t, mu_p) - L(c)``
    * - FFE tap ``k`` of pair ``p``
      - ``xf_p(T - 9 - k)``
@@ -324,7 +497,8 @@ shifts and ``c`` the full register:
      - ``c + rnd(4 e a, mu) - L(c)``
 
 ``L(c) = tz(c, lambda)`` when ``lambda > 0`` and 0 when ``lambda = 0``. The
-result is saturated to the register width (stated width plus 8). The echo head
+result is saturated to the register width (stated width plus 8). A canceller
+regressor is line age ``j + 13`` held in window ``T``. The echo head
 and tail are separate groups with their own ``mu`` and ``lambda``. The DFE
 regressor enters as ``4 a``, so an update moves a tap by
 ``e a 2^-(8 + mu)`` soft units before rounding.
@@ -392,10 +566,7 @@ A start-up restart clears every coefficient through the normal write-back, so
 the owners need no clear input. The sequencer marks the restart in one window
 ``W``, the first window of the AGC state after the restart. The clear round is
 the four windows ``R`` to ``R + 3``, where ``R`` is the first window after
-``W + 3`` with ``R mod 4 = 0``. The three windows of margin let a canceller
-shift that was sent before the restart (its new code held in ``W`` at the
-latest, so the shift edge ends ``W + 3`` at the latest) take place before the
-first clear write lands. In window ``T`` of the clear round every tap of
+``W + 3`` with ``R mod 4 = 0``. In window ``T`` of the clear round every tap of
 round phase ``T mod 4`` has its write-back replaced by 0, whatever its group
 enable, ``Q`` and step. The writes land at the usual edge, so every
 coefficient reads 0 from window ``R + 5`` on. The FFE main tap and the
@@ -506,12 +677,29 @@ round cycle from the slot table. For a canceller tap ``j`` that round cycle is
      - ``A + 2``
      - ``A + 2``
 
-In the master role a write passes over a slot that lies in window ``S - 2``
-or ``S - 1`` of a realignment (see Adaptation around a realignment), because
-its write-back would land next to the canceller shift. Its cycle ``M`` is then
-the same slot one round later, in window ``S + 2`` or ``S + 3``, and the write
-ends by ``A + 29``. Realignments are at least 19 windows apart, so a write
-waits at most one round. Reads are served in the first slot as usual.
+A write passes over its slot when the slot lies next to an event that
+concerns its tap, and its cycle ``M`` is then the same slot one round later.
+An event passes over only the taps whose registers it concerns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Taps passed over
+     - Windows
+   * - Realignment in the master role, shift window ``S``
+     - Every echo and NEXT tap
+     - ``S - 2`` and ``S - 1``
+   * - Alignment move of physical pair ``p``, decided in ``T_d``
+     - The FFE and DFE taps of pair ``p``
+     - ``T_d + 1`` and ``T_d + 2``
+
+A write that waits ends by ``A + 29``. It never waits twice, because
+realignments are at least 19 windows apart and two moves of one pair at least
+30 (no check of the pair is active in the 29 windows of a move's block). An
+event of another kind or of another pair may fall on the later slot and passes
+the write by. Reads are served in the first slot as usual. Adaptation around a
+realignment and Symbol alignment give the reasons for the two events.
 
 Reads
 ~~~~~
@@ -608,6 +796,11 @@ The loop runs while enabled (the sequencer state has reached
 * ``I[T+1] = sat(I[T] + rs(ted, KI), 32)``
 * ``phi[T+1] = (phi[T] + rs(ted, KP) + rs(I[T], 8)) mod 2^28``
 
+In the master role ``KP`` and ``KI`` are ``LOOP_GAIN.TED_KP`` and ``TED_KI``.
+In the slave role they are the gains of the current gear, and the phase keeps
+turning by ``rs(I[T], 8)`` in the windows in which the loop does not run (see
+:ref:`slave-loop`).
+
 The shifts round half away from zero, because a floor takes half an LSB
 from ``I`` in every window. The integrator then balances only where the mean
 of ``ted`` is ``2^(KI - 1)``, which at ``KI = 12`` and ``TARGET = 8`` asks for
@@ -616,8 +809,8 @@ would walk early for good.
 
 The phase code held in window ``T`` is bits 23 to 14 of ``phi[T]``, and bits
 27 to 24 count whole symbols. In the restart window of a
-start-up restart (see Sequencer) the loop does not run, and ``I`` and ``phi``
-are 0 from the next window on. In the slave role the code wraps freely and
+start-up restart (see Sequencer) the loop does not run, and ``I``, ``phi``,
+the gear ``g`` and its counter ``c`` are 0 from the next window on. In the slave role the code wraps freely and
 the AFE builds the PHY clock from it. The master-role slew limit, deadband and
 realignment are specified in :ref:`master-role`.
 
@@ -649,15 +842,111 @@ symbol every ``TED_HOLD.STEP`` windows spent above twice the release level. A
 
 * if ``MSE_r[T] < 2^(L + 1)``, ``h[T+1] = 0``,
 * else if ``STEP != 0`` and ``h[T] + 1 >= STEP``,
-  ``phi[T+1] = (phi[T] + 2^23) mod 2^28`` and ``h[T+1] = 0``,
+  ``phi[T+1] = phi[T] xor 2^23`` and ``h[T+1] = 0``,
 * else ``h[T+1] = min(h[T] + 1, 65535)``.
 
 ``h`` keeps its value in every other window. ``rel`` and ``h`` are 0 after
-reset and from the window after a restart window on.
+reset and from the window after a restart window on. The step flips bit 23
+rather than adding half a symbol, so the search alternates between two phases
+half a symbol apart and never changes the whole-symbol part. In the master
+role a search that adds would walk the line offset to the edge of its range
+on a pair that cannot train.
 A pair that trains slowly at a usable phase falls below ``2^(L + 1)`` (3 dB
 above the release level) within a few thousand windows and is never
 stepped, while a pair that cannot train stays near 49 dB at 1 m and 51 dB at
 100 m (channel seed 1, register reset values).
+
+.. _slave-loop:
+
+Slave role
+~~~~~~~~~~
+
+In the slave role the AFE builds the PHY clock from the code and the link
+partner may run up to 100 ppm off our crystal. At 100 ppm the partner's
+symbols slide past a still code by one symbol every 10,000 windows, so the
+loop keeps the partner's frequency in ``I`` and turns the phase with it in
+every window, whether or not the detector may update. One ppm is
+``2^24 * 256 / 10^6``, about 4,295 in ``I``, so 100 ppm is ``I`` of about
+429,500.
+
+Flywheel
+  In every window ``T`` in which the loop does not run, in every state and
+  idle included, ``phi[T+1] = (phi[T] + rs(I[T], 8)) mod 2^28`` and
+  ``I[T+1] = I[T]``. A hold (training before the release, quiet, refresh, a
+  retrain or any other window with ``Q_r[T]`` low)
+  therefore stops only the detector's updates, never the frequency. In a
+  held window with a half-symbol search step the flywheel term is added
+  first and the step is applied to the sum. ``I`` is 0 until the loop
+  first runs, and a start-up restart clears it, so the phase stands still
+  until the first release.
+
+Gears
+  The loop acquires with wide gains and narrows in steps. With
+  ``TED_GEAR.KP_ACQ``, ``KI_ACQ`` and ``STEP``, gear ``g`` (0 to 15) uses
+
+  * ``KP_g = min(KP_ACQ + g, TED_KP)``,
+  * ``KI_g = min(KI_ACQ + 2 g, TED_KI)``.
+
+  Gear ``g`` is the *last gear* when ``KP_g = TED_KP`` and ``KI_g = TED_KI``,
+  or when ``g = 15``, and with ``STEP = 0`` every gear counts as the last
+  gear. A 16-bit counter ``c`` counts the windows in which the loop runs while
+  a shift is still possible. In such a window ``T`` with ``STEP != 0`` and ``g[T]`` not the
+  last gear, ``g[T+1] = g[T] + 1`` and ``c[T+1] = 0`` when
+  ``c[T] + 1 >= STEP``, else ``c[T+1] = c[T] + 1``. ``g`` and ``c`` keep
+  their values in every other window, through quiet, refresh and a retrain,
+  and are 0 after reset and from the window after a restart window, so ``c``
+  never passes ``STEP - 1``. With ``STEP = 0`` every window uses ``TED_KP``
+  and ``TED_KI`` in place of the formulas above, and ``g`` and ``c`` stay
+  where they are. The window ``T`` uses the gains of ``g[T]``, so the first window of
+  a new gear already runs with its gains. ``PHASE.GEAR`` reads ``g[T]``. The
+  master role never shifts gears and runs at ``TED_KP`` and ``TED_KI``
+  whatever ``g`` holds.
+
+Frequency lock
+  ``STATUS.FREQ_LOCKED`` held in window ``T`` is set in the slave role when
+  the loop is released (``TED_HOLD.LEVEL`` is 0 or ``rel[T]`` is set) and
+  ``g[T]`` is the last gear. With ``STEP = 0`` it is therefore set from the
+  release on, and with ``LEVEL = 0`` as well from reset. It is 0 in the
+  master role.
+
+While both gains move, a step halves the proportional gain and quarters the
+integral gain, so the damping stays the same and the loop bandwidth halves.
+Once ``KP`` has reached ``TED_KP`` only the integral gain narrows. With
+``KP_ACQ`` 2, ``KI_ACQ`` 6 and ``STEP`` 8,192 the loop starts at ``KP = 2``
+and ``KI = 6``, where the integrator takes up a 100 ppm offset within about
+2,000 windows, and reaches the tracking gains 3 and 10 after two steps.
+``TED_GEAR`` nevertheless resets to 0, so the loop runs at the tracking gains
+from its release. On the 100 m channel with the partner on our frequency the
+wide first gear turned the detector's bias during the FFE's convergence into
+a frequency of about -200 ppm, and the start-up lost every pair
+(``startup_100m.py``, seed 1), while the same start-up at the tracking gains
+holds the link. At the
+tracking gains the integrator's time constant is about ``2^15`` windows and
+the proportional path sets the jitter. The integrator must settle well
+inside a ppm, because the flywheel alone carries the phase through quiet.
+At ``TED_KI`` 12 (time constant ``2^17``) the 100 m link at +100 ppm still
+held 1.5 ppm of the acquisition error 100,000 windows into data mode, the
+phase moved 0.076 UI in 50,000 windows of quiet and the link was lost. At
+``TED_KI`` 10 it moved 0.004 UI and the link held.
+
+We do not estimate the frequency before the release. The detector is biased
+by tens of soft units while the reference pair's equalizer converges, and a
+loop released on a biased detector turns the bias into a frequency and runs
+away. For example, with ``LEVEL`` 16 the 100 m channel at +100 ppm released
+the loop 3,800 windows into the FFE phase, and the integrator passed
+-900 ppm within 26,000 windows. With ``LEVEL`` 15 the phase slides freely
+until the Hold subsection releases the loop. The reference pair's MSE dips
+every time the sliding phase passes a phase at which it can train, and the
+FFE keeps what it learned in each pass, so the release comes at one of the
+first dips. On the 100 m channel of seed 1 that is about 15,000 windows into
+the FFE phase at +100 ppm and 18,000 at -100 ppm (after one half-symbol
+step), against 9,000 at 0 ppm. From there the acquisition gear takes up the
+offset within a few thousand windows, and the FFE phase still has more than
+80,000 windows to run. Note that this relies on the first dip under the
+level coming after the reference pair's FFE has converged. On the 1 m
+and 30 m channels at -100 ppm it comes earlier, the biased detector cannot
+hold the phase and the link is lost, so the release rule is not yet
+sufficient.
 
 Front-end loops
 ---------------
@@ -775,18 +1064,31 @@ when
 
 A threshold of 0 turns the early end off, so the phase runs to its duration.
 With the default ``MSE_SHIFT`` of 10 a phase therefore lasts at least 4,096
-windows unless its duration is shorter.
+windows unless its duration is shorter. The reset thresholds of the FFE,
+NEXT and DFE phases are reached only where the link gets as far as on a
+short cable, so on longer cables these phases run to their durations.
+``MSE_THRESH_ECHO`` resets to 0, because the residual-mode echo level is the
+far-end signal and says little about the echo canceller. It is lowest on a
+long cable, and on the 100 m channel a threshold of 300,000 ended the echo
+phase after 9,118 windows, after which pair 3 never trained. The runs that
+set the reset values are in ``dv/targets/README.rst`` (Convergence
+thresholds).
 
 When the DFE phase ends in window ``T``, by either rule, the state held in
-window ``T + 1`` is export if ``MSE_THRESH_DATA`` is 0 or
-``MSE_p[T] < MSE_THRESH_DATA`` for every pair. Otherwise the start-up
-restarts from AGC, as described next.
+window ``T + 1`` is export if ``MSE_THRESH_DATA`` is 0, if
+``count[T] + 1 < S``, or if ``MSE_p[T] < MSE_THRESH_DATA`` for every pair.
+Otherwise the start-up restarts from AGC, as described next. A DFE phase
+shorter than ``S`` exports unchecked because its average still carries the
+residual-mode errors of the AGC and echo phases. With 600-window phases on
+the 1 m channel, for example, the averages still read about 400,000 at the
+end of the DFE phase, which would restart every shortened start-up.
 
 Start-up restart
 ~~~~~~~~~~~~~~~~
 
-A failed export check makes window ``T + 1`` the *restart window*. Its state
-is AGC, ``RESTARTS.STARTUP`` counts up (saturating at 65535) and the RESTART
+A failed export check makes window ``T + 1`` the *restart window*, and so
+does a crossing blocked at the edge of the line-offset range before data
+(see Range of the line offset). Its state is AGC, ``RESTARTS.STARTUP`` counts up (saturating at 65535) and the RESTART
 interrupt fires. The sequencer holds ``seq_all_restart_q`` high in exactly the
 restart window and in no other window. Leaving idle is not a restart and does
 not raise it.
@@ -807,11 +1109,15 @@ Each unit returns its loop state to the reset value on that signal:
        block counter and ``m`` to 0
      - window ``T + 2``
    * - ``lor_ted``
-     - ``I`` and ``phi`` to 0
+     - ``I``, ``phi``, gear ``g`` and its counter ``c`` to 0, and the
+       follower (see Output follower)
      - window ``T + 2``
+   * - ``lor_afe_if``
+     - line offset walks back to 0, one place per window
+     - window ``T + 6`` (first step)
 
 So the front end and the timing loop clear at the edge that ends the restart
-window. The slicer needs nothing, because AGC is a residual-mode state. The
+window, and the cancellers start again from a nominal line. The slicer needs nothing, because AGC is a residual-mode state. The
 MSE averages, the clip and impulse counters, ``RESTARTS``, the time base, the
 output side and the registers are kept.
 
@@ -836,7 +1142,8 @@ re-converges after a refresh.
 When at least one pair fires in window ``T`` and ``pcs_lpi_i`` is low, the
 block retrains. The state held in window ``T + 1`` is ``ALARM_CTRL.RETRAIN_STATE``
 when that field is 1 to 5, and echo (2) for any other value. Coefficients,
-gain, BLW, PGA codes and timing loop state are all kept (there is no restart
+gain, BLW, PGA codes and timing loop state (with the release, the gear and,
+in the slave role, the turning phase) are all kept (there is no restart
 clear). ``RESTARTS.RETRAIN`` counts up (saturating at 65535),
 ``STATUS.MSE_ALARM`` takes the set of pairs that fired and keeps it until the
 next retrain (reset value 0), and the MSE_ALARM and RETRAIN interrupts fire.
@@ -885,6 +1192,9 @@ is set at the edge that ends that cycle.
    * - 8
      - DIAG_DONE
      - the diagnostics results are first held in window ``T``
+   * - 9
+     - LINE_BLOCK
+     - ``b[T-1]`` is set and ``b[T-2]`` is not (see Range of the line offset)
 
 Export and data switch
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -896,8 +1206,10 @@ raised. The PCS then pulses ``pcs_data_start_i`` when the first precoded symbol
 will be the PCS output held in window ``T_a + 32``, where ``T_a`` is the window
 in which the pulse is sampled. The state is data from window ``T_a + 1``.
 Physical pair ``p`` slices in data mode from index
-``n_p = T_a + 32 - 11 - d_p`` on, and the errors of indices ``n_p`` to
-``n_p + 23`` are not qualified. In the master role the pulse must not be
+``n_p = T_a + 32 - 12 - d_p + a_p`` on, with ``d_p`` the clamped ``SKEW``
+and ``a_p`` the alignment held in window ``T_a``, and the errors of indices
+``n_p`` to ``n_p + 23`` are not qualified. The alignment is final by then,
+since export follows the DFE phase. In the master role the pulse must not be
 sampled in the first 32 windows of the export state, because a realignment
 taken before export can still move the symbol that ``T_a + 32`` names, and
 the follower takes no crossing from export until the switch is done (see
@@ -907,7 +1219,9 @@ Quiet and refresh
 ~~~~~~~~~~~~~~~~~
 
 In data, ``pcs_lpi_i`` high moves to quiet, where every loop, the leak, the
-monitor average and every LMS update hold and qualify is low. When
+monitor average and every LMS update hold and qualify is low. In the slave
+role the phase keeps turning at the frequency held in ``I`` (see
+:ref:`slave-loop`), so the sampling instant stays with the partner. When
 ``pcs_lpi_i`` falls the state moves to refresh for ``DURATION_REFRESH``
 windows, still holding, and then back to data. The MSE alarm is disarmed in
 both states and for the settle time after them.
@@ -981,7 +1295,13 @@ amplitude is 0, the result is ``FIRST_TAP`` with amplitude 0.
    * - ``DIAG_AMPLITUDE``
      - its signed amplitude (18 bits, head-tap LSB)
    * - ``DIAG_DISTANCE``
-     - ``j * TAP_LENGTH`` (24 bits)
+     - ``max(j + o_d, 0) * TAP_LENGTH`` (24 bits)
+
+Here ``o_d`` is the line offset held in window ``T_s``, taken with the other
+fields. A reflection keeps its tap across a line move, but tap ``j`` then
+meets a transmit word ``2 + o_line + j`` symbols old, so we add the offset to
+report the distance from nominal tap 0. For example a reflection found at tap
+40 with ``o_d = -2`` is reported at 38 tap lengths.
 
 The results are held from window ``T_0 + 4 L + 1`` on and keep the previous
 search's values until then (all three reset to 0). ``STATUS.DIAG_BUSY`` is
@@ -995,17 +1315,24 @@ after it at 0.
 Output side
 -----------
 
-Each pair's soft value, decision and erasure bit enter a deskew FIFO that
-delays them by ``d_p`` windows (``SKEW``, 0 to 12). The four FIFOs are read
-together once every one holds its programmed depth, and ``pcs_rx_valid_o`` is
-asserted from window ``11 + max(d_p)`` on. Logical lane ``i`` then takes
+Each pair's soft value, decision and erasure bit enter a deskew FIFO of
+depth ``D_p = d_p + 1 - a_p``, where ``d_p`` is the pair's ``SKEW`` (0 to
+12, larger values act as 12) and ``a_p`` its alignment. ``D_p`` therefore
+ranges over 0 to 14, and every FIFO is sized for a depth of 14 plus the
+spare entry of Output reads. The nominal symbol of depth lets a pair
+programmed to 0 or 12 move either way. The four FIFOs are read together
+once every one holds its depth, and ``pcs_rx_valid_o`` is asserted from
+window ``11 + max(D_p)`` on, which is ``12 + max(d_p)`` while every
+alignment is 0. Logical lane ``i`` then takes
 physical pair ``PAIR_MAP.LANE_i`` and, when ``PAIR_MAP.POL_i`` is set, negates
 soft value and decision (the soft value saturates at 8191, the decision needs
 no saturation). The output held in window ``T`` uses the pair map, polarity
-and ``SKEW`` held in window ``T - 1``. Before the first read, and whenever the
-clamped ``SKEW`` of a pair changes, each pair realigns to its newest
-``d_p + 1`` entries, so a change takes effect at once and symbols may repeat
-or be skipped at that point.
+and ``D_p`` held in window ``T - 1`` (``SKEW`` and ``a_p`` held in that
+window). Before the first read, and whenever ``D_p`` of a pair changes, each
+pair realigns to its newest ``D_p + 1`` entries, so a change takes effect at
+once and symbols may repeat or be skipped at that point. For example a pair
+with ``SKEW`` 3 that moves by -1 goes from depth 4 to 5, and its next read
+repeats the symbol it read last.
 
 .. _master-role:
 
@@ -1016,7 +1343,7 @@ In the master role (``CTRL.ROLE_MASTER``, written only while the sequencer is
 idle) the link partner is loop-timed to us, so the code steers only the ADC
 sampling phase against our own transmit grid. Every code step then moves the
 sampled echo, so the code must not dither, and a change of the whole-symbol
-part moves every canceller by one tap. The loop equations of the Timing loop
+part moves the transmit delay lines by one place. The loop equations of the Timing loop
 section still compute ``I`` and ``phi``, and an output follower sits between
 ``phi`` and the AFE.
 
@@ -1036,11 +1363,15 @@ in which the loop is enabled (the state has reached ``LOOP_START.TED``):
   in steady state;
 * an up step (``o + 1``) is taken when ``d > DEADBAND`` and a down step
   (``o - 1``) when ``d < -DEADBAND``, both modulo 2^14;
-* a step that changes bits 13 to 10 of ``o`` is a *crossing*. It needs
-  ``|d| > DEADBAND + 16`` in place of ``|d| > DEADBAND``, which gives the
-  boundary a hysteresis of 33 codes plus twice the deadband, and it loads the
-  hold counter with 18. The hold counter counts down by one in every enabled
-  window;
+* a step that changes bits 13 to 10 of ``o`` is a *crossing*, and it loads
+  the hold counter with 18. The hold counter counts down by one in every
+  enabled window. A crossing in the direction opposite to the last crossing
+  ``c`` needs ``|d| > DEADBAND + 16`` in place of ``|d| > DEADBAND``, and
+  every other crossing needs only the deadband;
+* ``c`` is +1 after a forward and -1 after a backward crossing. It is set in
+  the window that takes the crossing and cleared to 0 in every other enabled
+  window whose code ``o[9:0]`` lies from 16 to 1007, so it lasts only while
+  the code stays within 16 codes of the boundary;
 * no crossing is taken while the state is export, in the first 64 windows of
   the data state (windows ``T_a + 1`` to ``T_a + 64``, counted from the
   announcement whatever the state in them), while a cable diagnostics search
@@ -1048,6 +1379,16 @@ in which the loop is enabled (the state has reached ``LOOP_START.TED``):
   ``FREEZE`` bit of ``GROUP_EC_HEAD``, ``GROUP_EC_TAIL`` or ``GROUP_NEXT``
   is set. The follower then waits at the boundary code and the other steps
   go on.
+
+The hysteresis keeps the code from dithering across the boundary, since every
+crossing costs a symbol on the outputs and 43 windows of adaptation. For
+example, after a forward crossing onto code 0 a noisy ``phi`` must fall 19
+codes below ``o`` (deadband 2) before the follower steps back, while a far end
+that keeps drifting forward carries the code on to 1, 2 and so on at the slew
+rate. A hysteresis on every crossing would instead hold the follower at code
+1023 under a slow drift until ``phi`` led by 19 codes, and the follower would
+then catch up at the slew rate, a sudden move of the sampled echo that the
+cancellers follow only slowly.
 
 The slew timer counts enabled windows only, so ``T - T_step`` leaves out the
 windows in which the loop was disabled. It saturates at 255. The step of
@@ -1058,11 +1399,11 @@ window whose ADC word carries the new alignment. It is *forward* for an up
 step (the code wraps from 1023 to 0) and *backward* for a down step. The
 code holds for 18 enabled windows after a crossing, one more than the latest
 consumer of a realignment (the output side at ``C + 17``), so no unit ever
-has two realignments in flight at its own point of action. ``o``, the slew
-timer and the hold counter reset to 0. A start-up restart clears ``o`` and
-the slew timer like ``phi`` and loads the hold counter with 18, so no crossing
-can reach the clear round. All three keep their values while the loop is
-disabled and in the slave role. The clear of a restart is not a
+has two realignments in flight at its own point of action. ``o``, ``c``, the slew
+timer and the hold counter reset to 0. A start-up restart clears ``o``, ``c``
+and the slew timer like ``phi`` and loads the hold counter with 18, so the
+line has walked back to nominal before the follower can cross again. All four
+keep their values while the loop is disabled and in the slave role. The clear of a restart is not a
 crossing. In the slave role the code is ``phi[23:14]`` and there is no
 realignment.
 
@@ -1077,86 +1418,165 @@ loop equations give for window ``T + 1`` and ``d' = (phi'[27:14] - o[T]) mod
 14`` when ``d' > D``, ``((o[T] - D) mod 2^14) << 14`` when ``d' < -D`` and
 ``phi'`` otherwise. The clamp acts only in the windows in which the loop
 runs, and ``phi`` holds in every other window as usual. In a window that
-clamps, ``I`` keeps its value, so the integrator cannot wind up while the
-follower catches up. A half-symbol step of the Hold subsection is not
-clamped, since the loop does not run then, and the follower walks to it one
-code per window and may cross on the way.
+clamps, and in a window with a blocked crossing (see Range of the line
+offset), ``I`` keeps its value, so the integrator cannot wind up while the
+follower catches up or waits at the edge. A search step of the Hold subsection is not clamped, since
+the loop does not run then. It keeps ``phi`` in its symbol, and the follower
+walks to it one code per window and may cross on the way.
 
 Acquisition
 ~~~~~~~~~~~
 
-An acquisition counter counts the consecutive enabled windows with
-``|d| <= DEADBAND``, saturating at ``TED_ACQUIRE``, and clears on any other
-enabled window. When it reaches a nonzero ``TED_ACQUIRE``, ``STATUS.PHASE_ACQUIRED``
-sets and the integrator ``I`` holds its value, since the partner has no
-frequency offset to track. The proportional path keeps running. The bit
-clears only on a start-up restart, when the loop is disabled, and in the
-slave role, where it is always 0.
+An acquisition counter counts the consecutive windows in which the loop runs
+(enabled, released and ``Q_r`` set, see Timing loop) with ``|d| <= DEADBAND``,
+saturating at ``TED_ACQUIRE``, and clears on any other window in which the loop
+runs and on a half-symbol search step of the Hold subsection. When it reaches
+a nonzero ``TED_ACQUIRE``, ``STATUS.PHASE_ACQUIRED`` sets and the integrator
+``I`` holds its value, since the partner has no frequency offset to track.
+The proportional path keeps running. The bit clears only on a start-up
+restart, when the loop is disabled, and in the slave role, where it is always
+0.
 
-In terms of windows, with the count ``a[T]``, an enabled window ``T`` in the
-master role gives ``a[T+1] = min(a[T] + 1, TED_ACQUIRE)`` when
-``|d| <= DEADBAND`` and 0 otherwise, and every other window keeps the count,
-like the follower's other state. The bit is held in window
-``T + 1`` when window ``T`` is enabled in the master role and the bit is held
-in window ``T`` or ``a[T+1]`` equals a nonzero ``TED_ACQUIRE``. ``I`` holds
-(``I[T+1] = I[T]``) in every window ``T`` that holds the bit. A start-up
-restart clears the count like ``phi``.
+We count only the windows in which the loop runs because a loop that is
+still held sits at ``d = 0`` by construction. Counting those windows would
+set the bit before the release, hold ``I`` at 0 and slew-limit the follower,
+which then cannot reach the other half of the symbol between two search
+steps.
 
-Canceller shift
-~~~~~~~~~~~~~~~
+In terms of windows, with the count ``a[T]``, a window ``T`` in the master
+role in which the loop runs gives ``a[T+1] = min(a[T] + 1, TED_ACQUIRE)`` when
+``|d| <= DEADBAND`` and 0 otherwise, a window with a search step gives
+``a[T+1] = 0``, and every other window keeps the count, like the follower's
+other state. The bit is held in window ``T + 1`` when window ``T`` is enabled
+in the master role and the bit is held in window ``T`` or ``a[T+1]`` equals a
+nonzero ``TED_ACQUIRE``. ``I`` holds (``I[T+1] = I[T]``) in every window ``T``
+that holds the bit. A start-up restart clears the count like ``phi``.
+``TED_ACQUIRE = 0`` never sets the bit, so in the master role it also keeps
+the symbol alignment check (see Symbol alignment) from ever starting.
 
-Every echo and NEXT canceller moves its coefficients by one tap at the edge
-that ends window ``S - 1``, so the lanes read the moved set from window ``S``
-on and the estimate of ADC word ``S`` already uses it. A forward realignment
-samples one symbol earlier against the transmit grid, so tap ``j`` takes the
-register of tap ``j - 1``. A backward realignment does the opposite. The
-register of a tap that crosses the head and tail boundary of an echo canceller
-is converted. Forward, tap 32 takes ``sat(c_31 >> 2, 20)`` and the canceller
-keeps the old ``c_31`` as its boundary guard (26 bits). Backward, tap 31 takes
-the boundary guard when the realignment restores and ``c_32`` still equals
-``sat(guard >> 2, 20)``, and ``c_32 << 2`` otherwise, so a tail tap that has
-adapted or been written since the forward shift is never overridden. Taps 31
-and 32 stand for the last head tap
-and the first tail tap, so the reduced size uses taps 7 and 8.
+Following the far end
+~~~~~~~~~~~~~~~~~~~~~
 
-The register that leaves the line (the last tap forward, tap 0 backward) is
-kept as the end guard of the canceller. The place that empties (tap 0
-forward, the last tap backward) takes the end guard when the realignment
-restores and 0 otherwise. A realignment *restores* when the previous one went
-the other way, no start-up restart came between them and the restore timer is
-below 1023 in the window that takes the crossing, so a crossing straight back
-returns every coefficient exactly. The restore timer is held at 0 in window
-``C`` of every realignment and counts up by one in every enabled window,
-saturating at 1023. Reset and a start-up restart set it to 1023, and it keeps
-its value while the loop is disabled. ``lor_ted`` sends the direction and the
-restore flag with the realignment.
+Once the phase is acquired, the loop follows a movement of the partner's
+phase with the proportional path, and the follower passes it on at one code
+per ``SLEW`` windows at most. In the master role every code step also moves
+our sampling instant against our own transmit grid, so the sampled echo and
+NEXT change with it and the cancellers must adapt to the new phase at their
+tracking step sizes. The rate of drift that the link can follow is therefore
+set by the cancellers, not by the follower or the detector.
 
-The timer keeps a stale guard out of the line. The guards do not adapt, so a
-guard taken in training can be far from the tap it would replace when a
-data-mode crossing comes thousands of windows later. On the 1 m channel a
-guard taken in the FFE phase was about 1,500 off in echo tap 0, whose true
-value after a forward realignment is close to 0, and restoring it raised the
-residual echo of every pair from about 3 to about 11 ADC LSB rms. A crossing
-straight back takes the 18 hold windows and a walk of about
-``2 (DEADBAND + 17)`` codes, well inside the timer before acquisition and with
-``SLEW`` up to about 24 after it.
+On the 30 m channel (seed 1, reset values, ``dv/targets/master_100m.py
+--length 30 --start-offset 0.29 --drift 1024``) a far-end drift of one code
+every 1,024 windows through the boundary keeps every decision right. The
+slicer SNR falls by 3.4 to 4.5 dB while the drift lasts and is back within
+1 dB 46,080 windows after the crossing, and the crossing itself costs 0.9 to
+2.8 dB. At one code every 256 windows the loop still tracks within 5 codes,
+but the cancellers fall behind, the SNR drops by 10 dB within about 30 codes
+and the partner is lost. A far-end step of a third of a symbol is not
+followed either. The decisions fail at once, the data-mode detector is left
+with its ``TARGET`` term and walks the phase forward at one code every 120 to
+200 windows. A cable that warms up moves its delay many orders of magnitude
+slower than these drifts. The runs behind these figures are listed in
+``dv/targets/README.rst``.
+
+Line move
+~~~~~~~~~
+
+Every canceller reads its transmit words from the delay lines of
+``lor_afe_if``, and a realignment moves the four lines, never a coefficient.
+Line age ``a`` held in window ``T`` is
+
+``t(T - R - o_line[T] - a)``
+
+with the look-ahead ``R = 2`` (``LineAhead``) and the line offset
+``o_line[T]``, a signed value from -2 to 2 (``LineOffsetMax``) that resets to
+0. Tap ``j`` of the estimate of ADC word ``n`` reads age ``j`` held in window
+``n``, so at nominal it meets ``t(n - 2 - j)``, and the LMS regressor of tap
+``j`` (age ``j + 13``) is ``t(T - 15 - o_line[T] - j)``. Each line is fed
+from an input buffer that holds the newest ``2R = 4`` words, ``t(T)`` to
+``t(T - 3)``, and ``PHASE.LINE_OFFSET`` reads ``o_line``.
+
+The offset follows ``f[T]``, the follower's whole-symbol position held in
+window ``T`` (``o[13:10]`` read as a signed 4-bit number, 0 in the slave
+role). ``lor_ted`` sends it, and the lines follow it four windows later, one
+place per window:
+
+``o_line[T+1] = o_line[T] + sgn(f[T-3] - o_line[T])``
+
+A realignment therefore moves the lines at the edge into its shift window
+``S``, and the estimate of ADC word ``S`` is the first to use the moved line.
+Forward the offset goes up by one, so the lines hold for one symbol and the
+incoming word waits in the buffer. Backward it goes down by one, and the lines
+advance two places in one symbol from the buffer. Tap ``j`` then meets the
+word one symbol older (forward) or younger than before, which is exactly what
+moving every coefficient by one tap would give, so the estimate shows no
+glitch. For example, after a forward realignment the estimate of ADC word
+``S`` reads ``t(S - 3 - j)`` at tap ``j``, the same word that tap ``j`` read
+for word ``S - 1``.
+
+We move the lines because a coefficient then keeps its physical echo delay.
+No coefficient crosses the head and tail boundary or falls off an end, so a
+crossing straight back returns every estimate exactly and nothing needs to be
+saved. The price is that the span of the taps moves with the offset. The AFE's
+transmit-to-ADC latency (``interface.rst``) places the echo and NEXT onset at
+least ``R`` taps after tap 0 at nominal, so at an offset of 2 the onset still
+falls on tap 0 or later.
+
+A start-up restart in window ``T_r`` clears the follower, so ``f`` is 0 from
+window ``T_r + 1`` and the offset walks back to 0, one place per window, from
+window ``T_r + 5`` on. We walk instead of jumping because every step is then a
+hold or an advance by two, the same moves as a realignment, so the words in
+the line are always contiguous and the buffer is never short of a word. The
+state is AGC and the cancellers are being cleared, so the walk costs nothing. Reset gives
+``o_line = 0`` and ``f = 0``.
+
+Range of the line offset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A crossing that would take ``f`` out of ``[-2, 2]`` is blocked. In an enabled
+window ``T`` of the master role in which the follower would take a crossing
+(a step is allowed, ``|d|`` passes the crossing threshold of the Output
+follower subsection and the step changes
+``o[13:10]``) and the new ``f`` lies outside ``[-2, 2]``, the follower does
+not step and ``I[T+1] = I[T]``, while the loop limit clamps ``phi`` as usual.
+The loop then rests at the edge of the range. ``b[T] = 1`` marks such a
+window, whatever the other crossing inhibits of the follower say, and
+``b[T] = 0`` in every other window and after reset.
+
+``STATUS.LINE_BLOCK`` held in window ``T + 1`` is ``b[T]``, and the LINE_BLOCK
+interrupt fires in window ``T`` when ``b[T-1]`` is set and ``b[T-2]`` is not.
+When ``state[T]`` is AGC to export (1 to 6) and ``b[T]`` is set, window
+``T + 1`` is a start-up restart window exactly like a failed export check
+(``RESTARTS.STARTUP`` counts, the RESTART interrupt fires and every restart
+clear applies), and this overrides any other transition at that edge. Before
+data a block means that the loop wants a phase the cancellers cannot follow,
+most often a reference pair that cannot train, so we start again from a
+nominal line. In data, quiet and refresh a block only holds, because the link
+is up.
 
 Adaptation around a realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The effective qualify ``Q_p[T]`` of every pair is low in the 43 windows from
 ``S - 2`` to ``S + 36 + M`` of every realignment (a counter reloaded at each
-one, so two close realignments give the union). This skips the updates whose write-back would land
-at or after the shift edge, the canceller updates whose error belongs to an
-ADC word of the old alignment, and every error whose FFE window or DFE
-history holds the duplicate, the gap or the zero below. A coefficient window
-write whose tap slot falls in window ``S - 2`` or ``S - 1`` is carried to
-the same slot of the next round, so it still owns a write-back (see
-:ref:`coef-window`). Reads are served as usual. No update port of a
-canceller therefore carries a write in window ``S - 1`` or ``S``. The MSE
-average and the impulse counters skip the errors held in the windows in which
-the realignment holds ``Q`` low, since those errors are not the channel's. An
-impulse in such a window is not counted and raises no IMPULSE interrupt.
+one, so two close realignments give the union). This skips the canceller
+updates whose regressor and error straddle the line move (an update read in
+a window from ``S`` to ``S + 12`` takes its regressor from the moved line and
+its error from an ADC word of the old alignment), and every error whose FFE
+window or DFE history holds the duplicate, the gap or the zero below. The line
+move itself would not need the updates of ``S - 2`` and ``S - 1`` skipped.
+They stay in the block so that no canceller write-back lands next to the move.
+The MSE average and the impulse counters skip the errors held in the windows
+in which the realignment holds ``Q`` low, since those errors are not the
+channel's. An impulse in such a window is not counted and raises no IMPULSE
+interrupt.
+
+A coefficient window write to an echo or NEXT tap whose slot falls in window
+``S - 2`` or ``S - 1`` is carried to the same slot of the next round, so it
+still owns a write-back (see :ref:`coef-window`). No update port of a
+canceller therefore carries a write in window ``S - 1`` or ``S``. Writes to
+the FFE and DFE taps are served in their first slot, because the line move
+does not concern them, and reads are served as usual.
 
 Far-end path
 ~~~~~~~~~~~~
@@ -1185,10 +1605,10 @@ sampling instant has moved all the same.
 Output reads
 ~~~~~~~~~~~~
 
-Each FIFO holds ``d_p + 1`` entries after a window edge in steady state. The
-read at a window edge takes place when every FIFO holds at least ``d_p + 1``
+Each FIFO holds ``D_p + 1`` entries after a window edge in steady state. The
+read at a window edge takes place when every FIFO holds at least ``D_p + 1``
 entries before it, and ``pcs_rx_valid_o`` is high in slot 0 of the window
-that follows a read. When every FIFO still holds at least ``d_p + 2``
+that follows a read. When every FIFO still holds at least ``D_p + 2``
 entries after a window edge with a read, a second read takes place at the
 edge that ends slot 0, and ``pcs_rx_valid_o`` is high again in slot 1 with the next
 symbol on every lane, held through slot 2. A read at an edge inside window
@@ -1210,9 +1630,13 @@ then has 45 ages. The reduced build is selected with ``+define+LOR_REDUCED``.
 Start-up budget on the 100 m channel
 ------------------------------------
 
-The sequencer leaves idle in window 1, and with the MSE thresholds at their
-reset value of 0 every phase runs for its full duration. The budget below uses
-the register reset values.
+The sequencer leaves idle in window 1. The budget below has every phase at
+its reset duration, which is the longest a start-up without a restart can
+take, because the convergence thresholds can only end a phase earlier. On
+the 100 m channel only the echo phase reaches its reset threshold, after
+about 9,000 windows, and the other phases run to their durations. A restart
+after a failed export check starts the count again, so a start-up that
+restarts misses the limit.
 
 .. list-table::
    :header-rows: 1
@@ -1236,10 +1660,12 @@ the register reset values.
        model, against the limit of 400,000 symbols
 
 The timing hold and its half-symbol steps do not lengthen the start-up,
-because the phases run on their timers. They take training time from the FFE
-phase instead. On the 100 m channel of seed 1 the reference pair is released
+because the FFE phase runs on its timer at this length. They take training
+time from the FFE phase instead. On the 100 m channel of seed 1 the reference pair is released
 about 6,000 windows into the FFE phase without a step, and the loop has
-reached its crossing about 20,000 windows later.
+reached its crossing about 20,000 windows later. With the partner 100 ppm
+off in the slave role the release comes later (see :ref:`slave-loop`), but
+the FFE phase still runs on its timer.
 
 Link budget
 -----------
@@ -1290,6 +1716,8 @@ precursor rises about twice as fast as at 3, which costs 8 dB at 1 m, 3 dB at
 30 m and 0.6 dB at 100 m against the best phase of the reference pair, but
 keeps the loop from following the small residual precursor of an FFE that is
 still converging. One sampling phase for all four pairs therefore meets the
-need at every length, provided each pair locks to its better symbol. On the
-symbol with the largest sample it does not always: two pairs of the 30 m
-channel of seed 3 then reach only 24 dB.
+need at every length, provided each pair takes its better alignment (see
+:ref:`symbol-alignment`). The alignment whose cursor is the largest sample is
+not always that one. With the other pairs half a symbol behind, it gives 25
+to 26 dB at 1 m against 49 dB for the neighbouring alignment, and two pairs
+of the 30 m channel of seed 3 with the pair spread reach only 24 dB on it.
