@@ -10,7 +10,7 @@ module lor_afe_deskew
 #(
     parameter int unsigned DataW = 20,
     parameter logic [DataW-1:0] Placeholder = '0,
-    parameter int unsigned MaxDepth = SkewMax
+    parameter int unsigned MaxDepth = DeskewDepthMax
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,35 +19,38 @@ module lor_afe_deskew
     input logic write_i,
     input logic placeholder_i,
     input logic [DataW-1:0] data_i,
-    input logic [SkewW-1:0] depth_i,
+    input logic [DeskewDepthW-1:0] depth_i,
     input logic align_i,
     input logic read_i,
     input logic read_second_i,
     output logic ready_o,
     output logic surplus_o,
     output logic [DataW-1:0] data_o,
-    output logic [SkewW-1:0] fill_o,
-    output logic [SkewW-1:0] count_o,
-    output logic [SkewW:0] count_next_o
+    output logic [DeskewCountW-1:0] fill_o,
+    output logic [DeskewCountW-1:0] count_o,
+    output logic [DeskewCountW:0] count_next_o
 );
+
+  localparam int unsigned CountW = DeskewCountW;
 
   // The largest depth holds MaxDepth + 1 entries, and one spare entry takes a
   // bubble or the placeholder of a backward realignment
   localparam int unsigned Entries = MaxDepth + 2;
+  localparam int unsigned PtrW = $clog2(Entries);
 
-  function automatic logic [SkewW-1:0] ptr_step(logic [SkewW-1:0] ptr);
-    return (ptr == SkewW'(Entries - 1)) ? '0 : ptr + 1'b1;
+  function automatic logic [PtrW-1:0] ptr_step(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Entries - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   logic [Entries-1:0][DataW-1:0] entry_q;
-  logic [SkewW-1:0] write_ptr_q;
-  logic [SkewW-1:0] count_q;
-  logic [SkewW-1:0] fill_q;
+  logic [PtrW-1:0] write_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] fill_q;
 
   // Storage. The placeholder goes to the write pointer and the symbol right
   // behind it.
-  logic [SkewW-1:0] write_ptr_step;
-  logic [SkewW-1:0] data_ptr;
+  logic [PtrW-1:0] write_ptr_step;
+  logic [PtrW-1:0] data_ptr;
 
   assign write_ptr_step = ptr_step(write_ptr_q);
   assign data_ptr = placeholder_i ? write_ptr_step : write_ptr_q;
@@ -56,8 +59,8 @@ module lor_afe_deskew
     logic hold_write;
     logic data_write;
 
-    assign hold_write = edge_i && placeholder_i && write_ptr_q == SkewW'(i);
-    assign data_write = edge_i && write_i && data_ptr == SkewW'(i);
+    assign hold_write = edge_i && placeholder_i && write_ptr_q == PtrW'(i);
+    assign data_write = edge_i && write_i && data_ptr == PtrW'(i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -71,28 +74,28 @@ module lor_afe_deskew
   // While aligning we keep only the newest depth + 1 entries of the history.
   // Older ones are dropped, or brought back after a larger depth as long as
   // they have not been overwritten.
-  logic [SkewW-1:0] count;
-  logic [  SkewW:0] head_sum;
-  logic [SkewW-1:0] head_ptr;
+  logic [CountW-1:0] count;
+  logic [  CountW:0] head_sum;
+  logic [  PtrW-1:0] head_ptr;
 
   always_comb begin
     if (align_i) begin
-      count = (fill_q > depth_i) ? depth_i + 1'b1 : fill_q;
+      count = (fill_q > CountW'(depth_i)) ? CountW'(depth_i) + 1'b1 : fill_q;
     end else begin
       count = count_q;
     end
   end
 
-  assign head_sum = {1'b0, write_ptr_q} + (SkewW + 1)'(Entries) - {1'b0, count};
-  assign head_ptr = (head_sum >= (SkewW + 1)'(Entries)) ?
-      SkewW'(head_sum - (SkewW + 1)'(Entries)) : SkewW'(head_sum);
+  assign head_sum = (CountW + 1)'(write_ptr_q) + (CountW + 1)'(Entries) - {1'b0, count};
+  assign head_ptr = (head_sum >= (CountW + 1)'(Entries)) ?
+      PtrW'(head_sum - (CountW + 1)'(Entries)) : PtrW'(head_sum);
 
   // The head position and readiness only change at the window edge and after
   // a second read, so we register them in slot 1 and keep the read mux off the
   // pointer arithmetic. At the edge the head moves on to the entry that a
   // second read would take.
-  logic [SkewW-1:0] head_ptr_q;
-  logic [SkewW-1:0] head_step_q;
+  logic [PtrW-1:0] head_ptr_q;
+  logic [PtrW-1:0] head_step_q;
   logic ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,7 +106,7 @@ module lor_afe_deskew
     end else if (sample_i) begin
       head_ptr_q <= head_ptr;
       head_step_q <= ptr_step(head_ptr);
-      ready_q <= count > depth_i;
+      ready_q <= count > CountW'(depth_i);
     end else if (edge_i) begin
       head_ptr_q <= head_step_q;
     end
@@ -113,14 +116,14 @@ module lor_afe_deskew
   assign data_o  = entry_q[head_ptr_q];
 
   // Pointer and levels
-  logic [SkewW:0] count_next;
-  logic [SkewW:0] written;
-  logic [SkewW:0] depth_surplus;
+  logic [CountW:0] count_next;
+  logic [CountW:0] written;
+  logic [CountW:0] depth_surplus;
   logic surplus_q;
 
-  assign written = (SkewW + 1)'(write_i) + (SkewW + 1)'(placeholder_i);
-  assign count_next = {1'b0, count} + written - (SkewW + 1)'(read_i);
-  assign depth_surplus = {1'b0, depth_i} + (SkewW + 1)'(2);
+  assign written = (CountW + 1)'(write_i) + (CountW + 1)'(placeholder_i);
+  assign count_next = {1'b0, count} + written - (CountW + 1)'(read_i);
+  assign depth_surplus = (CountW + 1)'(depth_i) + (CountW + 1)'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,10 +137,10 @@ module lor_afe_deskew
       end else if (placeholder_i || write_i) begin
         write_ptr_q <= write_ptr_step;
       end
-      fill_q <= ({1'b0, fill_q} + written > (SkewW + 1)'(Entries)) ?
-          SkewW'(Entries) : fill_q + SkewW'(written);
+      fill_q <= ({1'b0, fill_q} + written > (CountW + 1)'(Entries)) ?
+          CountW'(Entries) : fill_q + CountW'(written);
       // An overflow overwrites the oldest entry, and the checker flags it
-      count_q <= (count_next > (SkewW + 1)'(Entries)) ? SkewW'(Entries) : SkewW'(count_next);
+      count_q <= (count_next > (CountW + 1)'(Entries)) ? CountW'(Entries) : CountW'(count_next);
       surplus_q <= count_next >= depth_surplus;
     end else if (read_second_i) begin
       count_q   <= count_q - 1'b1;

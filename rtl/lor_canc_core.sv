@@ -4,8 +4,8 @@
 // its current slot's tap by that tap's transmit word. The product rows of all
 // lanes go through one pipelined tree, the accumulator adds the three slot
 // sums of a window, and the saturated estimate is held four windows later.
-// The LMS engine reads and writes the tap registers through its update ports,
-// and a realignment moves every register by one tap across lane boundaries.
+// The LMS engine reads and writes the tap registers through its update ports.
+// A realignment moves the transmit line and never a coefficient.
 module lor_canc_core
   import lor_pkg::*;
 #(
@@ -24,7 +24,6 @@ module lor_canc_core
     input timebase_t tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumTaps-1:0][TxW-1:0] txline_s0_i,
-    input realign_t realign_i,
     output logic [EstW-1:0] est_s4_o,
     output logic [NumLmsLanes-1:0][CoefW-1:0] lms_coef_o,
     input logic [NumLmsLanes-1:0][CoefW-1:0] lms_coef_i,
@@ -87,10 +86,6 @@ module lor_canc_core
   endfunction
 
   logic [NumLanes-1:0][CoefW-1:0] lane_coef;
-  logic [NumLanes-1:0][SlotsPerSym-1:0][CoefW-1:0] lane_regs;
-  logic [NumLanes-1:0][SlotsPerSym-1:0][CoefW-1:0] lane_shift_coef;
-  logic [NumLanes-1:0] lane_shift;
-  logic shift;
   logic [NumRows-1:0][SlotSumW-1:0] rows;
 
   assign rows[NumRows-1] = SlotSumW'(row_constant());
@@ -132,155 +127,14 @@ module lor_canc_core
         .slot_i(tb_i.slot),
         .tx_i(lane_tx),
         .wen_i(lane_wen),
-        .shift_i(lane_shift[lane]),
-        .shift_coef_i(lane_shift_coef[lane]),
         .wdata_i(lms_coef_i[LmsLane]),
         .coef_o(lane_coef[lane]),
-        .taps_o(lane_regs[lane]),
         .prod_high_o(prod_high),
         .prod_low_o(prod_low)
     );
 
     assign rows[2*lane]   = SlotSumW'({~prod_high[ProdW-1], prod_high[ProdW-2:0]}) << Offset;
     assign rows[2*lane+1] = SlotSumW'(prod_low) << Offset;
-  end
-
-  // Realignment delay
-  localparam int unsigned ShiftStages = RealignShiftDelay - 1;
-
-  realign_t [ShiftStages-1:0] realign_q;
-  realign_t realign_due;
-
-  // Kept apart from the other cancellers' copies to limit the fanout
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      realign_q <= '0;
-    end else if (tb_i.win_edge) begin
-      realign_q <= {realign_q[ShiftStages-2:0], realign_i};
-    end
-  end
-
-  assign realign_due = realign_q[ShiftStages-1];
-  assign shift = realign_due.valid && tb_i.win_edge;
-
-  // Shift sources
-  localparam int unsigned HeadRegW = HeadStatedW + GuardW;
-  localparam int unsigned TailRegW = TailStatedW + GuardW;
-  localparam int unsigned DownW = HeadRegW - TailShift;
-
-  function automatic logic signed [TailRegW-1:0] head_to_tail(logic signed [HeadRegW-1:0] value);
-    logic signed [DownW-1:0] down;
-    down = DownW'(value >>> TailShift);
-    if (down > DownW'(smax(TailRegW))) return TailRegW'(smax(TailRegW));
-    if (down < DownW'(smin(TailRegW))) return TailRegW'(smin(TailRegW));
-    return down[TailRegW-1:0];
-  endfunction
-
-  logic [NumTaps-1:0][CoefW-1:0] tap_coef;
-  logic [NumTaps-1:0][CoefW-1:0] forward_coef;
-  logic [NumTaps-1:0][CoefW-1:0] backward_coef;
-  logic [HeadRegW-1:0] end_guard_q;
-  logic [CoefW-1:0] end_fill;
-
-  for (genvar tap = 0; tap < NumTaps; tap++) begin : gen_tap_coef
-    assign tap_coef[tap] = lane_regs[tap/SlotsPerSym][tap%SlotsPerSym];
-  end
-
-  // A restoring realignment refills the emptied end from the guard
-  assign end_fill = realign_due.restore ? CoefW'($signed(end_guard_q)) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_guard_q <= '0;
-    end else if (shift) begin
-      end_guard_q <= realign_due.forward ? tap_coef[NumTaps-1][HeadRegW-1:0] :
-          tap_coef[0][HeadRegW-1:0];
-    end
-  end
-
-  assign forward_coef[0] = end_fill;
-  assign backward_coef[NumTaps-1] = end_fill;
-
-  if (TailTaps > 0) begin : gen_boundary
-    logic signed [HeadRegW-1:0] head_last;
-    logic signed [TailRegW-1:0] tail_first;
-    logic signed [HeadRegW-1:0] boundary_guard_q;
-    logic signed [TailRegW-1:0] head_converted;
-    logic signed [TailRegW-1:0] guard_converted;
-    logic guard_match;
-    logic signed [HeadRegW-1:0] tail_converted;
-
-    assign head_last = tap_coef[HeadTaps-1][HeadRegW-1:0];
-    assign tail_first = tap_coef[HeadTaps][TailRegW-1:0];
-
-    // Head to tail, keeping the whole head register for the way back
-    assign head_converted = head_to_tail(head_last);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        boundary_guard_q <= '0;
-      end else if (shift && realign_due.forward) begin
-        boundary_guard_q <= head_last;
-      end
-    end
-
-    // Tail to head. The guard is taken only while the tail tap still holds
-    // what the forward shift put there, so a tail tap that was updated since
-    // then is not overridden by an older head value.
-    assign guard_converted = head_to_tail(boundary_guard_q);
-    assign guard_match = tail_first == guard_converted;
-
-    always_comb begin
-      if (realign_due.restore && guard_match) begin
-        tail_converted = boundary_guard_q;
-      end else begin
-        tail_converted = HeadRegW'(tail_first) <<< TailShift;
-      end
-    end
-
-    assign forward_coef[HeadTaps]    = CoefW'(head_converted);
-    assign backward_coef[HeadTaps-1] = CoefW'(tail_converted);
-  end
-
-  // Neighbour taps
-  for (genvar tap = 0; tap < NumTaps; tap++) begin : gen_shift
-    if (tap > 0 && !(TailTaps > 0 && tap == HeadTaps)) begin : gen_forward
-      assign forward_coef[tap] = tap_coef[tap-1];
-    end
-    if (tap < NumTaps - 1 && !(TailTaps > 0 && tap == HeadTaps - 1)) begin : gen_backward
-      assign backward_coef[tap] = tap_coef[tap+1];
-    end
-  end
-
-  // Every lane has its own copy of the shift controls, because one register
-  // cannot drive all tap registers. The copies are loaded in slot 1 for the
-  // window edge in slot 2.
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_shift
-    logic shift_q;
-    logic forward_q;
-
-    (* keep *)
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        shift_q   <= 1'b0;
-        forward_q <= 1'b0;
-      end else begin
-        shift_q   <= realign_due.valid && (tb_i.slot == SlotW'(SlotsPerSym - 2));
-        forward_q <= realign_due.forward;
-      end
-    end
-
-    assign lane_shift[lane] = shift_q;
-
-    for (genvar s = 0; s < SlotsPerSym; s++) begin : gen_slot_shift
-      if (SlotsPerSym * lane + s < NumTaps) begin : gen_present
-        assign lane_shift_coef[lane][s] = forward_q ?
-            forward_coef[SlotsPerSym*lane+s] : backward_coef[SlotsPerSym*lane+s];
-      end else begin : gen_absent
-        assign lane_shift_coef[lane][s] = '0;
-      end
-    end
   end
 
   // Update port reads

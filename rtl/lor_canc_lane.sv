@@ -4,8 +4,7 @@
 // cycle it multiplies the stated bits of the current slot's tap by that tap's
 // transmit word and hands the product to the compressor tree as two rows whose
 // plain sum is the exact product, so the tree can treat them as ordinary
-// integers. At a realignment shift every register loads the neighbour value
-// that the core hands it.
+// integers. The update port is the only write path of the tap registers.
 module lor_canc_lane
   import lor_pkg::*;
 #(
@@ -23,18 +22,12 @@ module lor_canc_lane
     input logic [SlotW-1:0] slot_i,
     input logic [SlotsPerSym-1:0][TxW-1:0] tx_i,
     input logic wen_i,
-    input logic shift_i,
-    // Only the low register bits of a shifted or written word are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [SlotsPerSym-1:0][CoefW-1:0] shift_coef_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // The engine saturates every write to the register width, so the bits
     // above it only repeat the sign.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [CoefW-1:0] wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [CoefW-1:0] coef_o,
-    output logic [SlotsPerSym-1:0][CoefW-1:0] taps_o,
     output logic [ProdW-1:0] prod_high_o,
     output logic [LowW-1:0] prod_low_o
 );
@@ -57,8 +50,6 @@ module lor_canc_lane
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           coef_q <= '0;
-        end else if (shift_i) begin
-          coef_q <= shift_coef_i[s][RegW-1:0];
         end else if (wen_i && (slot_i == SlotW'(s))) begin
           coef_q <= wdata_i[RegW-1:0];
         end
@@ -77,8 +68,6 @@ module lor_canc_lane
       end
     end
   end
-
-  assign taps_o = tap_full;
 
   // Current slot
   logic [MulW-1:0] mul_coef;

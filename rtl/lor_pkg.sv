@@ -127,6 +127,8 @@ package lor_pkg;
   localparam int unsigned PhaseAccW = 28;
   localparam int unsigned PhaseCodeW = 10;
   localparam int unsigned PhaseCodeLsb = 14;
+  localparam int unsigned TedGearW = 4;
+  localparam int unsigned TedGearStepW = 16;
 
   // Front end
   localparam int unsigned PgaW = 6;
@@ -158,11 +160,16 @@ package lor_pkg;
 
   // Coefficient window, word index of byte addresses 0x8000 to 0xFFFC
   localparam int unsigned CoefIndexW = 13;
-  localparam int unsigned IrqW = 9;
+  localparam int unsigned IrqW = 10;
 
-  // Deskew
+  // Deskew. A pair's depth is its SKEW plus one minus its alignment, so the
+  // FIFOs hold depths 0 to SkewMax + 2 plus the spare entry.
   localparam int unsigned SkewMax = 12;
   localparam int unsigned SkewW = 4;
+  localparam int unsigned DeskewDepthMax = SkewMax + 2;
+  localparam int unsigned DeskewDepthW = 4;
+  localparam int unsigned DeskewEntries = DeskewDepthMax + 2;
+  localparam int unsigned DeskewCountW = 5;
 
   // ---------------------------------------------------------------------------
   // Symbol-rate latencies, in windows after the capture of word n
@@ -177,8 +184,8 @@ package lor_pkg;
   localparam int unsigned LatAfeCode = 4;
 
   // Master-role follower and realignment. Windows are counted from the
-  // window C that first holds the new code: the cancellers shift at the edge
-  // into C + RealignShiftDelay, the FFE line closes the gap at the edge into
+  // window C that first holds the new code: the transmit lines move at the
+  // edge into C + RealignShiftDelay, the FFE line closes the gap at the edge into
   // C + RealignFfeDelay and the output side treats the index held in
   // C + RealignOutputDelay.
   localparam int unsigned FollowW = PhaseAccW - PhaseCodeLsb;
@@ -192,9 +199,22 @@ package lor_pkg;
   // ever has two realignments in flight
   localparam int unsigned CrossHold = RealignOutputDelay + 1;
   localparam int unsigned CrossHoldW = 5;
-  // A crossing back restores only this many enabled windows after the last one
-  localparam int unsigned RestoreTimerW = 10;
-  localparam int unsigned RestoreTimerMax = 2 ** RestoreTimerW - 1;
+  // Transmit line look-ahead and the range of the line offset. The input
+  // buffer of each line holds the newest 2 * LineAhead words.
+  localparam int unsigned LineAhead = 2;
+  localparam int unsigned LineOffsetMax = 2;
+  localparam int unsigned LineOffW = 3;
+  localparam int unsigned LineBufferWords = 2 * LineAhead;
+  // Per-pair symbol alignment, -1, 0 or +1. A move decided in window T_d acts
+  // at the edge that ends T_d + AlignApplyDelay, and the pair's qualify is low
+  // in windows T_d + 1 to T_d + AlignBlockWindows.
+  localparam int unsigned AlignW = 2;
+  localparam int unsigned AlignApplyDelay = 2;
+  localparam int unsigned AlignBlockWindows = 29;
+  localparam int unsigned AlignLevelShift = 8;
+  localparam int unsigned AlignSettleShift = 8;
+  localparam int unsigned AlignDwellW = 16;
+  localparam int unsigned AlignSettleW = 16;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 
@@ -297,6 +317,16 @@ package lor_pkg;
     logic [LeakW-1:0] leak;
   } group_cfg_t;
 
+  // ALIGN_CTRL fields, levels in sixteenths of the FFE main tap
+  typedef struct packed {
+    logic [7:0] settle;
+    logic [4:0] plus;
+    logic [3:0] level;
+    logic [3:0] minus;
+    logic [3:0] dwell;
+    logic enable;
+  } align_ctrl_t;
+
   // Configuration from lor_csr to the datapath
   typedef struct packed {
     logic start;
@@ -332,6 +362,10 @@ package lor_pkg;
     logic [15:0] ted_acquire;
     logic [4:0] ted_hold_level;
     logic [15:0] ted_hold_step;
+    // Slave-role gear shift, off while the step is 0
+    logic [4:0] ted_gear_kp_acq;
+    logic [4:0] ted_gear_ki_acq;
+    logic [TedGearStepW-1:0] ted_gear_step;
     // Convergence thresholds of the adaptation phases and of export
     logic [NumThresholds-1:0][31:0] mse_threshold;
     // MSE alarm and retrain
@@ -344,6 +378,7 @@ package lor_pkg;
     logic [PairIdxW-1:0] diag_pair;
     logic [7:0] diag_first_tap;
     logic [15:0] diag_tap_length;
+    align_ctrl_t align;
   } csr_cfg_t;
 
   // Status from the datapath to lor_csr
@@ -365,11 +400,18 @@ package lor_pkg;
     logic [7:0] diag_tap;
     logic [DiagAmpW-1:0] diag_amplitude;
     logic [DiagDistW-1:0] diag_distance;
+    logic line_block;
+    logic freq_locked;
+    logic signed [LineOffW-1:0] line_offset;
+    logic [TedGearW-1:0] gear;
+    logic align_done;
+    logic [NumPairs-1:0][AlignW-1:0] align;
   } csr_status_t;
 
   // Interrupt sources, each a one-cycle event pulse from the datapath. The
   // field order gives the IRQ_STATUS bit, export_ready in bit 0.
   typedef struct packed {
+    logic line_block;
     logic diag_done;
     logic impulse;
     logic restart;
@@ -396,13 +438,30 @@ package lor_pkg;
     logic [31:0] rdata;
   } coef_rsp_t;
 
+  // Symbol alignment of every physical pair, and whether the choice is final
+  typedef struct packed {
+    logic done;
+    logic [NumPairs-1:0][AlignW-1:0] pair;
+  } align_status_t;
+
+  // Alignment moves in flight, every field held for whole windows. For a move
+  // decided in window T_d, block is held in T_d + 1 to T_d + 29 and carry in
+  // T_d + 1 and T_d + 2. apply is held in T_d + 2 unless a start-up restart
+  // dropped the move, and the pair's FFE and DFE registers move at the edge
+  // that ends it, one tap later when later is set.
+  typedef struct packed {
+    logic [NumPairs-1:0] block;
+    logic carry;
+    logic [NumPairs-1:0] apply;
+    logic [NumPairs-1:0] later;
+  } align_move_t;
+
   // Realignment in the master role, held for the one window C whose phase
-  // code first carries the new whole-symbol part. The cancellers shift at the
-  // edge that ends window C + RealignShiftDelay - 1.
+  // code first carries the new whole-symbol part. The transmit lines move at
+  // the edge that ends window C + RealignShiftDelay - 1.
   typedef struct packed {
     logic valid;
     logic forward;
-    logic restore;
   } realign_t;
 
   // ---------------------------------------------------------------------------

@@ -6,9 +6,17 @@ bind lor_afe_if lor_afe_if_chk u_afe_if_chk (
     .phase_i(phase_q),
     .strobe_i(strobe_q),
     .edge_copies_match_i(capture_edge_q == strobe_q && deskew_edge_q == {NumPairs{strobe_q}} &&
-                         line_edge_q == {(NumPairs * LineGroups) {strobe_q}}),
+                         buffer_edge_q == {NumPairs{strobe_q}} &&
+                         line_edge_q == {(NumPairs * LineGroups) {strobe_q && !line_hold}} &&
+                         (!strobe_q || line_advance_q == {(NumPairs * LineGroups) {line_advance}})),
     .run_i(run_q),
     .adc_s0_i(adc_s0_q),
+    .tx_i(pcs_tx_i),
+    .line_target_i(ted_afe_line_target_i),
+    .line_offset_i(afe_all_line_offset_o),
+    .txline_i(afe_all_txline_s0_o),
+    .skew_i(cfg_i.skew),
+    .align_i(align_all_status_i),
     .deskew_valid_i(deskew_valid),
     .deskew_drop_i(deskew_drop),
     .deskew_insert_i(deskew_insert),

@@ -10,24 +10,31 @@ module lor_afe_if_chk
     input logic edge_copies_match_i,
     input logic run_i,
     input logic [NumPairs-1:0][AdcW-1:0] adc_s0_i,
+    input logic [NumPairs-1:0][TxW-1:0] tx_i,
+    input logic signed [LineOffW-1:0] line_target_i,
+    input logic signed [LineOffW-1:0] line_offset_i,
+    input logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] txline_i,
+    input logic [NumPairs-1:0][SkewW-1:0] skew_i,
+    input align_status_t align_i,
     input logic [NumPairs-1:0] deskew_valid_i,
     input logic deskew_drop_i,
     input logic deskew_insert_i,
-    input logic [NumPairs-1:0][SkewW-1:0] deskew_depth_i,
+    input logic [NumPairs-1:0][DeskewDepthW-1:0] deskew_depth_i,
     input logic deskew_align_i,
     input logic [NumPairs-1:0] deskew_ready_i,
     input logic deskew_read_i,
     input logic deskew_read_second_i,
-    input logic [NumPairs-1:0][SkewW-1:0] deskew_fill_i,
-    input logic [NumPairs-1:0][SkewW-1:0] deskew_count_i,
-    input logic [NumPairs-1:0][SkewW:0] deskew_count_next_i,
+    input logic [NumPairs-1:0][DeskewCountW-1:0] deskew_fill_i,
+    input logic [NumPairs-1:0][DeskewCountW-1:0] deskew_count_i,
+    input logic [NumPairs-1:0][DeskewCountW:0] deskew_count_next_i,
     input logic [NumPairs-1:0][SoftW-1:0] rx_soft_i,
     input logic [NumPairs-1:0][DecW-1:0] rx_dec_i,
     input logic [NumPairs-1:0] rx_erasure_i,
     input logic rx_valid_i
 );
 
-  localparam int unsigned Entries = SkewMax + 2;
+  localparam int unsigned Entries = DeskewEntries;
+  localparam int unsigned CountW = DeskewCountW;
 
   // Checks start with the first reset, because the state and the reset
   // synchronizer hold random values before it
@@ -81,6 +88,65 @@ module lor_afe_if_chk
   a_adc_hold :
   assert property (@(posedge clk_i) disable iff (!active) !strobe_i |=> $stable(adc_s0_i));
 
+  // Transmit lines. We keep the words of every window edge and step our own
+  // offset toward the follower position of RealignShiftDelay - 1 windows
+  // before, then compare every age of every line with the word that the
+  // offset puts there.
+  localparam int unsigned HistoryDepth = TxLineDepth + LineAhead + LineOffsetMax;
+  localparam int unsigned TargetStages = RealignShiftDelay - 1;
+
+  logic [NumPairs-1:0][HistoryDepth-1:0][TxW-1:0] history_q;
+  int target_q[TargetStages];
+  int offset_q;
+  int offset_step;
+  logic [NumPairs-1:0] line_match;
+
+  assign offset_step = (target_q[TargetStages-1] > offset_q) ? 1 :
+      (target_q[TargetStages-1] < offset_q) ? -1 : 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+      for (int i = 0; i < TargetStages; i++) target_q[i] <= 0;
+      offset_q <= 0;
+    end else if (strobe_i) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        history_q[p] <= {history_q[p][HistoryDepth-2:0], tx_i[p]};
+      end
+      target_q[0] <= int'(line_target_i);
+      for (int i = 1; i < TargetStages; i++) target_q[i] <= target_q[i-1];
+      offset_q <= offset_q + offset_step;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      line_match[p] = 1'b1;
+      for (int a = 0; a < TxLineDepth; a++) begin
+        int k;
+        k = int'(LineAhead) + offset_q + a;
+        if (k < 0 || k >= int'(HistoryDepth) || txline_i[p][a] != history_q[p][k]) begin
+          line_match[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_line_target_range :
+  assert property (@(posedge clk_i) disable iff (!active)
+      int'(line_target_i) >= -int'(LineOffsetMax) && int'(line_target_i) <= int'(LineOffsetMax))
+  else $error("%m: follower position %0d outside the line range", line_target_i);
+
+  a_line_offset :
+  assert property (@(posedge clk_i) disable iff (!active) int'(line_offset_i) == offset_q)
+  else $error("%m: line offset %0d, expected %0d", line_offset_i, offset_q);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_line
+    a_line_words :
+    assert property (@(posedge clk_i) disable iff (!active) line_match[p])
+    else $error("%m: pair %0d line does not hold the words of offset %0d", p, offset_q);
+  end
+
   // Deskew FIFOs
   a_read_all_ready :
   assert property (@(posedge clk_i) disable iff (!active)
@@ -94,7 +160,8 @@ module lor_afe_if_chk
   logic [NumPairs-1:0] surplus;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_surplus
-    assign surplus[p] = deskew_count_next_i[p] >= (SkewW + 1)'(deskew_depth_i[p]) + (SkewW + 1)'(2);
+    assign surplus[p] = deskew_count_next_i[p] >=
+        (CountW + 1)'(deskew_depth_i[p]) + (CountW + 1)'(2);
   end
 
   a_second_after_read :
@@ -111,38 +178,54 @@ module lor_afe_if_chk
   assert property (@(posedge clk_i) disable iff (!active) slot_i != '0 |-> !deskew_read_second_i);
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    int depth_expected;
+
+    // Depth SKEW (clamped) + 1 - alignment
+    assign depth_expected = ((int'(skew_i[p]) > int'(SkewMax)) ? int'(SkewMax) : int'(skew_i[p])) +
+        1 - int'($signed(align_i.pair[p]));
+
+    a_align_code :
+    assert property (@(posedge clk_i) disable iff (!active) align_i.pair[p] != 2'b10)
+    else $error("%m: pair %0d alignment code -2", p);
+
+    a_depth_rule :
+    assert property (@(posedge clk_i) disable iff (!active)
+        int'(deskew_depth_i[p]) == depth_expected)
+    else $error("%m: pair %0d depth %0d, expected %0d", p, deskew_depth_i[p], depth_expected);
+
     a_depth_range :
-    assert property (@(posedge clk_i) disable iff (!active) deskew_depth_i[p] <= SkewW'(SkewMax));
+    assert property (@(posedge clk_i) disable iff (!active)
+        deskew_depth_i[p] <= DeskewDepthW'(DeskewDepthMax));
 
     a_no_underflow :
     assert property (@(posedge clk_i) disable iff (!active)
-        strobe_i && deskew_read_i |-> deskew_count_i[p] > deskew_depth_i[p]);
+        strobe_i && deskew_read_i |-> deskew_count_i[p] > CountW'(deskew_depth_i[p]));
 
     // Readiness is sampled in slot 1 and must still hold at the window edge
     a_ready_current :
     assert property (@(posedge clk_i) disable iff (!active)
-        strobe_i |-> deskew_ready_i[p] == (deskew_count_i[p] > deskew_depth_i[p]));
+        strobe_i |-> deskew_ready_i[p] == (deskew_count_i[p] > CountW'(deskew_depth_i[p])));
 
     a_no_overflow :
     assert property (@(posedge clk_i) disable iff (!active)
-        strobe_i |-> deskew_count_next_i[p] <= (SkewW + 1)'(Entries));
+        strobe_i |-> deskew_count_next_i[p] <= (CountW + 1)'(Entries));
 
     // A backward realignment adds at most one entry above the depth, and the
     // spare entry takes it
     a_one_surplus :
     assert property (@(posedge clk_i) disable iff (!active)
-        deskew_count_i[p] <= deskew_depth_i[p] + SkewW'(2));
+        deskew_count_i[p] <= CountW'(deskew_depth_i[p]) + CountW'(2));
 
     // Nothing is read that was never written
     a_count_within_fill :
     assert property (@(posedge clk_i) disable iff (!active) deskew_count_i[p] <= deskew_fill_i[p]);
 
     a_fill_range :
-    assert property (@(posedge clk_i) disable iff (!active) deskew_fill_i[p] <= SkewW'(Entries));
+    assert property (@(posedge clk_i) disable iff (!active) deskew_fill_i[p] <= CountW'(Entries));
 
     a_fill_step :
     assert property (@(posedge clk_i) disable iff (!active)
-        strobe_i && deskew_valid_i[p] && deskew_fill_i[p] < SkewW'(Entries)
+        strobe_i && deskew_valid_i[p] && deskew_fill_i[p] < CountW'(Entries)
         |=> deskew_fill_i[p] == $past(
         deskew_fill_i[p]
     ) + 1'b1);
@@ -157,7 +240,7 @@ module lor_afe_if_chk
     a_aligned_count :
     assert property (@(posedge clk_i) disable iff (!active)
         strobe_i && deskew_align_i && deskew_ready_i[p]
-        |-> deskew_count_i[p] == deskew_depth_i[p] + 1'b1);
+        |-> deskew_count_i[p] == CountW'(deskew_depth_i[p]) + 1'b1);
   end
 
   // PCS outputs
@@ -180,8 +263,8 @@ module lor_afe_if_chk
   ));
 
   // An erasure is only ever the placeholder of a backward realignment, which
-  // leaves the FIFOs within SkewMax + 2 windows
-  localparam int unsigned PlaceholderLife = SkewMax + 2;
+  // leaves the FIFOs within DeskewDepthMax + 2 windows
+  localparam int unsigned PlaceholderLife = DeskewDepthMax + 2;
   localparam int unsigned AgeW = $clog2(PlaceholderLife + 2);
 
   logic [AgeW-1:0] insert_age_q;

@@ -12,7 +12,6 @@ bind lor_canc_core lor_canc_chk #(
     .rst_ni(rst_ni),
     .tb_i(tb_i),
     .txline_s0_i(txline_s0_i),
-    .realign_i(realign_i),
     .est_s4_o(est_s4_o),
     .lms_coef_o(lms_coef_o),
     .lms_coef_i(lms_coef_i),

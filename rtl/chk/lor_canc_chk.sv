@@ -1,9 +1,9 @@
 // Canceller checker, bound into every lor_canc_core
 //
-// The checker keeps its own copy of every coefficient, moved by the update
-// port writes and by the realignment shifts, and compares
-// the registers, the product rows, the tree stages, the accumulator and the
-// estimate with exact sums over that copy.
+// The checker keeps its own copy of every coefficient, changed only by the
+// update port writes, and compares the registers, the product rows, the tree
+// stages, the accumulator and the estimate with exact sums of that copy over
+// the words that the transmit line holds, wherever the line has moved.
 module lor_canc_chk
   import lor_pkg::*;
 #(
@@ -22,7 +22,6 @@ module lor_canc_chk
     input timebase_t tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumTaps-1:0][TxW-1:0] txline_s0_i,
-    input realign_t realign_i,
     input logic [EstW-1:0] est_s4_o,
     input logic [NumLmsLanes-1:0][CoefW-1:0] lms_coef_o,
     input logic [NumLmsLanes-1:0][CoefW-1:0] lms_coef_i,
@@ -39,7 +38,6 @@ module lor_canc_chk
   localparam int unsigned NumLanes = (NumTaps + SlotsPerSym - 1) / SlotsPerSym;
   localparam int unsigned HeadLanes = (HeadTaps + SlotsPerSym - 1) / SlotsPerSym;
   localparam int unsigned TailLanes = NumLanes - HeadLanes;
-  localparam int unsigned TailTaps = NumTaps - HeadTaps;
   localparam int unsigned HeadRegW = HeadStatedW + GuardW;
   localparam int unsigned TailRegW = TailStatedW + GuardW;
   localparam longint unsigned HeadProdMax = longint'(1) << (HeadStatedW + TxW - 2);
@@ -88,96 +86,14 @@ module lor_canc_chk
 
   assign age = in_reset ? 3'd0 : age_q;
 
-  // Pending realignment, shifting at the end of window C + 3
-  longint window_count_q;
-  longint shift_window_count_q;
-  logic   pending_q;
-  logic   pending_forward_q;
-  logic   pending_restore_q;
-  logic   after_shift_q;
-  logic   shift_now;
-  logic   write_quiet;
-
-  assign shift_now   = pending_q && tb_i.win_edge && window_count_q == shift_window_count_q;
-  assign write_quiet = (pending_q && window_count_q == shift_window_count_q) || after_shift_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_count_q <= 0;
-      shift_window_count_q <= 0;
-      pending_q <= 1'b0;
-      pending_forward_q <= 1'b0;
-      pending_restore_q <= 1'b0;
-      after_shift_q <= 1'b0;
-    end else begin
-      if (tb_i.win_edge) window_count_q <= window_count_q + 1;
-      if (shift_now) begin
-        pending_q <= 1'b0;
-      end
-      if (tb_i.win_edge && realign_i.valid) begin
-        pending_q <= 1'b1;
-        pending_forward_q <= realign_i.forward;
-        pending_restore_q <= realign_i.restore;
-        shift_window_count_q <= window_count_q + longint'(RealignShiftDelay) - 1;
-      end
-      if (shift_now) begin
-        after_shift_q <= 1'b1;
-      end else if (tb_i.win_edge) begin
-        after_shift_q <= 1'b0;
-      end
-    end
-  end
-
-  a_realign_single :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      tb_i.win_edge && realign_i.valid |-> !pending_q)
-  else $error("%m: realignment while another is pending");
-
-  a_shift_write :
-  assert property (@(posedge clk_i) disable iff (in_reset) shift_now |-> lms_wen_i == '0)
-  else $error("%m: update port write at the shift edge");
-
-  a_shift_quiet :
-  assert property (@(posedge clk_i) disable iff (in_reset) write_quiet |-> lms_wen_i == '0)
-  else $error("%m: update port write in the window before or after the shift edge");
-
-  // Reference coefficients. A write replaces a register, and a realignment
-  // moves every register by one tap.
+  // Reference coefficients, replaced by the update port writes
   longint ref_q[NumTaps];
-  longint end_guard_q;
-  longint boundary_guard_q;
-  longint boundary_converted;
   logic [NumTaps-1:0] tap_hit;
   longint tap_wdata[NumTaps];
-
-  assign boundary_converted = sat_width(boundary_guard_q >>> TailShift, TailRegW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int tap = 0; tap < NumTaps; tap++) ref_q[tap] <= 0;
-      end_guard_q <= 0;
-      boundary_guard_q <= 0;
-    end else if (shift_now && pending_forward_q) begin
-      ref_q[0] <= pending_restore_q ? end_guard_q : 0;
-      for (int tap = 1; tap < NumTaps; tap++) ref_q[tap] <= ref_q[tap-1];
-      if (TailTaps > 0) begin
-        ref_q[HeadTaps]  <= sat_width(ref_q[HeadTaps-1] >>> TailShift, TailRegW);
-        boundary_guard_q <= ref_q[HeadTaps-1];
-      end
-      end_guard_q <= ref_q[NumTaps-1];
-    end else if (shift_now) begin
-      ref_q[NumTaps-1] <= pending_restore_q ? end_guard_q : 0;
-      for (int tap = 0; tap < NumTaps - 1; tap++) ref_q[tap] <= ref_q[tap+1];
-      // The last head tap takes the boundary guard only while the first tail
-      // tap still holds the value that the forward shift derived from it
-      if (TailTaps > 0) begin
-        if (pending_restore_q && ref_q[HeadTaps] == boundary_converted) begin
-          ref_q[HeadTaps-1] <= boundary_guard_q;
-        end else begin
-          ref_q[HeadTaps-1] <= ref_q[HeadTaps] <<< TailShift;
-        end
-      end
-      end_guard_q <= ref_q[0];
     end else begin
       for (int tap = 0; tap < NumTaps; tap++) begin
         if (tap_hit[tap]) ref_q[tap] <= tap_wdata[tap];
