@@ -62,9 +62,10 @@ module lor_booth_lanes
   logic [Lanes-1:0][ProdW-1:0] prod_carry_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    lor_ffe_booth #(
-        .AW  (AW),
-        .BW  (BW),
+    lor_booth_mul #(
+        .AW(AW),
+        .BW(BW),
+        .KeepBias(1'b1),
         .OutW(ProdW)
     ) u_mul (
         .a_i(a_i[l]),

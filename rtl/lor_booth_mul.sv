@@ -2,29 +2,37 @@
 //
 // The multiplier operand is Booth recoded into ceil(BW/2) signed digits, each
 // partial product is formed from the multiplicand and the rows are reduced by a
-// chain of 3:2 compressors. The two outputs add to a*b modulo 2^(AW+BW), so a
-// caller can merge them into a wider compressor tree and pay for one
-// carry-propagate add per tree.
+// chain of 3:2 compressors. By default a constant row cancels the sign bias of
+// the partial products and the two outputs add to a*b modulo 2^OutW. With
+// KeepBias set the constant row is left out and the outputs add to a*b + Bias
+// exactly, with Bias the sum of 2^(AW+1+2i) over the digits, so a caller that
+// adds many products cancels all their biases with one constant.
 module lor_booth_mul #(
     parameter int unsigned AW = 18,
-    parameter int unsigned BW = 10
+    parameter int unsigned BW = 10,
+    parameter bit KeepBias = 1'b0,
+    parameter int unsigned OutW = AW + BW
 ) (
     input logic signed [AW-1:0] a_i,
     input logic signed [BW-1:0] b_i,
-    output logic [AW+BW-1:0] sum_o,
-    output logic [AW+BW-1:0] carry_o
+    output logic [OutW-1:0] sum_o,
+    output logic [OutW-1:0] carry_o
 );
 
-  localparam int unsigned ProdW = AW + BW;
   localparam int unsigned NumDigits = (BW + 1) / 2;
   localparam int unsigned PartW = AW + 1;
-  localparam int unsigned NumRows = NumDigits + 2;
+  localparam int unsigned NumRows = KeepBias ? NumDigits + 1 : NumDigits + 2;
+
+  // Biased rows are never truncated
+  if (KeepBias && PartW + 2 * NumDigits - 1 > OutW) begin : g_width_check
+    $error("OutW must hold the top partial product");
+  end
 
   // Booth digit windows
   logic [2*NumDigits:0] b_window;
   assign b_window = {{(2 * NumDigits + 1 - BW - 1) {b_i[BW-1]}}, b_i, 1'b0};
 
-  logic [NumRows-1:0][ProdW-1:0] rows;
+  logic [NumRows-1:0][OutW-1:0] rows;
 
   always_comb begin
     logic [PartW-1:0] a_ext;
@@ -32,8 +40,8 @@ module lor_booth_mul #(
     logic [PartW-1:0] part;
     logic [2:0] digit;
     logic neg;
-    logic [ProdW-1:0] neg_row;
-    logic [ProdW-1:0] const_row;
+    logic [OutW-1:0] neg_row;
+    logic [OutW-1:0] const_row;
     logic [PartW:0] biased;
 
     a_ext = {a_i[AW-1], a_i};
@@ -41,7 +49,7 @@ module lor_booth_mul #(
     const_row = '0;
     for (int i = 0; i < NumDigits; i++) begin
       digit = b_window[2*i+:3];
-      neg = digit[2] & ~(digit[1] & digit[0]);
+      neg   = digit[2] & ~(digit[1] & digit[0]);
       unique case (digit)
         3'b001, 3'b010, 3'b101, 3'b110: mag = a_ext;
         3'b011, 3'b100: mag = {a_ext[PartW-2:0], 1'b0};
@@ -49,24 +57,27 @@ module lor_booth_mul #(
       endcase
       part = neg ? ~mag : mag;
 
-      // Sign handled by inverting the top bit and subtracting its weight
+      // Inverting the top bit adds 2^PartW to the signed row
       biased = {~part[PartW-1], part};
-      rows[i] = ProdW'({{(ProdW - PartW - 1) {1'b0}}, biased} << (2 * i));
-      const_row = const_row - (ProdW'(1) << (PartW + 2 * i));
+      rows[i] = OutW'({{(OutW - PartW - 1) {1'b0}}, biased} << (2 * i));
+      const_row = const_row - (OutW'(1) << (PartW + 2 * i));
       neg_row[2*i] = neg;
     end
     rows[NumDigits] = neg_row;
-    rows[NumDigits+1] = const_row;
+    if (!KeepBias) begin
+      rows[NumRows-1] = const_row;
+    end
   end
 
-  // Compressor chain
+  // Compressor chain. A biased product fits in OutW, so no carry leaves the
+  // top bit when the bias is kept.
   always_comb begin
-    logic [ProdW-1:0] acc_sum;
-    logic [ProdW-1:0] acc_carry;
-    logic [ProdW-1:0] next_sum;
-    logic [ProdW-1:0] next_carry;
+    logic [OutW-1:0] acc_sum;
+    logic [OutW-1:0] acc_carry;
+    logic [OutW-1:0] next_sum;
+    logic [OutW-1:0] next_carry;
 
-    acc_sum = rows[0];
+    acc_sum   = rows[0];
     acc_carry = rows[1];
     for (int r = 2; r < NumRows; r++) begin
       next_sum = acc_sum ^ acc_carry ^ rows[r];
@@ -74,7 +85,7 @@ module lor_booth_mul #(
       acc_sum = next_sum;
       acc_carry = next_carry;
     end
-    sum_o = acc_sum;
+    sum_o   = acc_sum;
     carry_o = acc_carry;
   end
 

@@ -6,6 +6,7 @@
 // resolve y(n) in slot 1 of the next window, so the rounded soft value is
 // loaded at the window edge two windows after the input. After a backward
 // realignment the delay line closes the skipped symbol behind the main tap.
+// An alignment move shifts the adapted registers by one tap at a window edge.
 module lor_ffe_pair
   import lor_pkg::*;
 (
@@ -17,12 +18,15 @@ module lor_ffe_pair
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     cfg_ffe_ref_pair_i,
     input  logic                                     ted_ffe_backward_i,
+    input  logic                                     align_ffe_apply_i,
+    input  logic                                     align_ffe_later_i,
     input  logic      [      FfeInW-1:0]             rxf_ffe_x_s6_i,
     output logic      [       SoftW-1:0]             ffe_all_soft_s8_o,
     output logic      [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
     output logic      [ FfeLmsLanes-1:0][ CoefW-1:0] ffe_lms_coef_o,
     input  logic      [ FfeLmsLanes-1:0][ CoefW-1:0] lms_ffe_coef_i,
-    input  logic      [ FfeLmsLanes-1:0]             lms_ffe_wen_i
+    input  logic      [ FfeLmsLanes-1:0]             lms_ffe_wen_i,
+    output logic      [        FfeW-1:0]             ffe_align_pre_o
 );
 
   localparam int unsigned TapW = $clog2(FfeTaps);
@@ -73,19 +77,32 @@ module lor_ffe_pair
   // Backward realignment, delayed to the edge that moves the first word of
   // the new alignment to the main tap
   localparam int unsigned GapDelay = RealignFfeDelay - 1;
+  localparam int unsigned GapAges = FfeLineDepth - FfeMainTap - 1;
 
-  logic [GapDelay-1:0] gap_q;
-  logic gap_close;
+  logic [GapDelay-2:0] gap_q;
+  logic [GapAges-1:0] gap_close_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gap_q <= '0;
     end else if (tb_i.win_edge) begin
-      gap_q <= {gap_q[GapDelay-2:0], ted_ffe_backward_i};
+      gap_q <= {gap_q[GapDelay-3:0], ted_ffe_backward_i};
     end
   end
 
-  assign gap_close = gap_q[GapDelay-1];
+  // Every line age behind the main tap keeps its own copy of the last stage.
+  // Synthesis would otherwise merge the equal flags of the four pairs into one
+  // flop that drives every line mux without a buffer.
+  for (genvar g = 0; g < GapAges; g++) begin : g_gap_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gap_close_q[g] <= 1'b0;
+      end else if (tb_i.win_edge) begin
+        gap_close_q[g] <= gap_q[GapDelay-2];
+      end
+    end
+  end
 
   // Delay line. Closing the gap puts a zero behind the main tap and moves the
   // older ages on by two.
@@ -94,9 +111,11 @@ module lor_ffe_pair
 
   always_comb begin
     line_next = {line_q[FfeLineDepth-2:1], rxf_ffe_x_s6_i};
-    if (gap_close) begin
+    if (gap_close_q[0]) begin
       line_next[FfeMainTap+1] = '0;
-      for (int unsigned a = FfeMainTap + 2; a < FfeLineDepth; a++) begin
+    end
+    for (int unsigned a = FfeMainTap + 2; a < FfeLineDepth; a++) begin
+      if (gap_close_q[a-FfeMainTap-1]) begin
         line_next[a] = line_q[a-2];
       end
     end
@@ -121,6 +140,10 @@ module lor_ffe_pair
   logic [FfeTaps-1:0][FfeRegW-1:0] coef_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [FfeTaps-1:0][FfeRegW-1:0] coef;
+  // The first precursor never feeds a move, because the main tap keeps its value
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FfeTaps-1:0][FfeRegW-1:0] coef_written;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The write goes to the tap read one window earlier
   logic [PhaseW-1:0] write_phase;
@@ -147,28 +170,57 @@ module lor_ffe_pair
   end
 
   // Coefficient registers
+  logic move;
+
+  assign move = align_ffe_apply_i && tb_i.win_edge;
+
+  // A move takes every register from its neighbour after the write-back that
+  // lands at the same edge, so coef_written is the set the move starts from.
   for (genvar k = 0; k < FfeTaps; k++) begin : g_tap
     if (k == FfeMainTap) begin : g_main
       assign coef[k] = MainTapReg;
+      assign coef_written[k] = MainTapReg;
     end else begin : g_adapt
       logic [FfeRegW-1:0] coef_q;
+      logic [FfeRegW-1:0] coef_moved;
       logic pinned;
 
       // The reference pair's precursor is cleared while pinned and also masked
       // on the read side, because the clear takes a cycle after REF_PAIR moves.
       assign pinned = (k == FfePreTap) && cfg_ffe_ref_pair_i;
 
+      // One tap later keeps the filter whole, so the old main value lands in
+      // tap M + 1. One tap earlier clears the precursors.
+      if (k == 0) begin : g_first
+        assign coef_moved = '0;
+      end else if (k < FfeMainTap) begin : g_pre
+        assign coef_moved = align_ffe_later_i ? coef_written[k-1] : '0;
+      end else if (k < FfeTaps - 1) begin : g_post
+        assign coef_moved = align_ffe_later_i ? coef_written[k-1] : coef_written[k+1];
+      end else begin : g_last
+        assign coef_moved = align_ffe_later_i ? coef_written[k-1] : '0;
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           coef_q <= '0;
-        end else if (pinned || coef_wen[k]) begin
-          coef_q <= pinned ? '0 : coef_wdata[k];
+        end else if (pinned || move || coef_wen[k]) begin
+          if (pinned) begin
+            coef_q <= '0;
+          end else if (move) begin
+            coef_q <= coef_moved;
+          end else begin
+            coef_q <= coef_wdata[k];
+          end
         end
       end
 
       assign coef[k] = pinned ? '0 : coef_q;
+      assign coef_written[k] = pinned ? '0 : coef_wen[k] ? coef_wdata[k] : coef_q;
     end
   end
+
+  assign ffe_align_pre_o = coef[FfePreTap][FfeRegW-1:GuardW];
 
   // Lane operands for this slot
   logic [FfeLanes-1:0][  FfeW-1:0] lane_coef;

@@ -6,6 +6,7 @@ rtl/lor_rst_done.sv
 rtl/lor_booth_mul.sv
 rtl/lor_booth_lanes.sv
 rtl/lor_afe_deskew.sv
+rtl/lor_align.sv
 rtl/lor_afe_if.sv
 rtl/lor_canc_acc.sv
 rtl/lor_canc_core.sv
@@ -15,7 +16,6 @@ rtl/lor_csr_window.sv
 rtl/lor_csr.sv
 rtl/lor_ec.sv
 rtl/lor_ffe.sv
-rtl/lor_ffe_booth.sv
 rtl/lor_ffe_csa.sv
 rtl/lor_ffe_pair.sv
 rtl/lor_lms.sv

@@ -4,7 +4,8 @@
 // window. After the PCS announcement every pair leaves training at its own
 // window, counted from the first data window and moved earlier by the pair's
 // deskew depth, so all four switch on the same precoded symbol at the output.
-// The DFE tap registers and their LMS update port also live here.
+// The DFE tap registers and their LMS update port also live here, and they
+// follow an alignment move one tap earlier.
 module lor_slicer
   import lor_pkg::*;
 (
@@ -18,12 +19,16 @@ module lor_slicer
     input seq_state_e seq_slc_state_i,
     input loop_ctrl_t seq_slc_loop_i,
     input realign_t ted_slc_realign_i,
+    // The carry belongs to the LMS engine, and the done bit is not needed
+    input align_move_t align_slc_move_i,
+    input align_status_t align_slc_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][SoftW-1:0] ffe_slc_soft_s8_i,
     input logic [NumPairs-1:0] rxf_slc_clip_block_i,
     output slicer_out_t [NumPairs-1:0] slc_all_out_s9_o,
     output logic [NumPairs-1:0] slc_all_qualify_o,
     output logic slc_mon_realign_block_o,
+    output logic [NumPairs-1:0] slc_mon_align_block_o,
     output logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9_o,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_i,
@@ -32,7 +37,7 @@ module lor_slicer
 
   localparam int unsigned TapIdxW = $clog2(DfeTaps);
   localparam int unsigned WindowCountW = 4;
-  // First data window to the slicing window of index T_a + 32 - 11 - d
+  // First data window to the slicing window of index T_a + 32 - 11 - depth
   localparam int unsigned SwitchDelay = AnnounceLead - LatOut + LatSoft - 1;
   localparam int unsigned DataCountW = 6;
   localparam int unsigned DataCountMax = (1 << DataCountW) - 1;
@@ -55,7 +60,9 @@ module lor_slicer
   // and the result loaded at its end belongs to index T - 8
   assign index_valid = window_count_q >= WindowCountW'(LatErr);
 
-  // Windows since the state became data
+  // Windows since the state became data. The count runs on after a retrain
+  // and restarts only in export, because the switch window of the indices
+  // sliced before the retrain still applies in the retrain state.
   logic data_state;
   logic [DataCountW-1:0] data_count_q;
 
@@ -66,17 +73,18 @@ module lor_slicer
     if (!rst_ni) begin
       data_count_q <= '0;
     end else if (tb_i.win_edge) begin
-      if (!data_state) begin
+      if (seq_slc_state_i == SeqExport) begin
         data_count_q <= '0;
-      end else if (data_count_q != DataCountW'(DataCountMax)) begin
+      end else if ((data_state || (data_count_q != '0)) &&
+                   (data_count_q != DataCountW'(DataCountMax))) begin
         data_count_q <= data_count_q + DataCountW'(1);
       end
     end
   end
 
-  // Switch point per pair. The depth is taken from the window of the
-  // announcement and kept, so a later SKEW write cannot move a pair back to
-  // training.
+  // Switch point per pair. The deskew depth SKEW + 1 - alignment is taken
+  // from the window of the announcement and kept, so a later SKEW write
+  // cannot move a pair back to training.
   logic [NumPairs-1:0][DataCountW-1:0] depth_last_q;
   logic [NumPairs-1:0][DataCountW-1:0] switch_start_q;
 
@@ -86,8 +94,9 @@ module lor_slicer
       switch_start_q <= '0;
     end else if (tb_i.win_edge) begin
       for (int unsigned p = 0; p < NumPairs; p++) begin
-        depth_last_q[p] <= (cfg_i.skew[p] > SkewW'(SkewMax)) ? DataCountW'(SkewMax) :
-            DataCountW'(cfg_i.skew[p]);
+        depth_last_q[p] <= ((cfg_i.skew[p] > SkewW'(SkewMax)) ? DataCountW'(SkewMax) :
+            DataCountW'(cfg_i.skew[p])) + DataCountW'(1) -
+            DataCountW'($signed(align_slc_status_i.pair[p]));
       end
       if (data_state && (data_count_q == '0)) begin
         for (int unsigned p = 0; p < NumPairs; p++) begin
@@ -105,7 +114,7 @@ module lor_slicer
   always_comb begin
     logic switched;
     for (int unsigned p = 0; p < NumPairs; p++) begin
-      switched = data_state && (data_count_q != '0) && (data_count_q >= switch_start_q[p]);
+      switched = (data_count_q != '0) && (data_count_q >= switch_start_q[p]);
       pair_switch[p] = switched && (data_count_q < switch_start_q[p] + DataCountW'(SwitchWindow));
       unique case (seq_slc_state_i)
         SeqFfe, SeqNext, SeqDfe, SeqExport: pair_mode[p] = SlcTraining;
@@ -149,7 +158,9 @@ module lor_slicer
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_q;
   logic [NumPairs-1:0][DfeTaps-1:0] tap_wen;
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_wdata;
+  logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_written;
   logic [NumPairs-1:0][DfeTaps-1:0][DfeW-1:0] tap_stated;
+  logic [NumPairs-1:0] tap_move;
 
   // Lane dl serves pair dl / 2 and taps 12 (dl mod 2) + 3 q + s + 1. The
   // write goes to the tap read one window earlier.
@@ -180,13 +191,30 @@ module lor_slicer
     end
   end
 
+  // A move one tap earlier makes the old cursor the first postcursor, so tap 1
+  // starts at the training level and the others move one place along, after
+  // the write-back of the same edge. A move one tap later leaves the DFE.
+  localparam logic [DfeRegW-1:0] CursorTapReg = DfeRegW'(Pam2Level << DfeFracW) << GuardW;
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_tap_pair
+    assign tap_move[p] = align_slc_move_i.apply[p] && !align_slc_move_i.later[p] && tb_i.win_edge;
+
     for (genvar k = 0; k < DfeTaps; k++) begin : g_tap
+      logic [DfeRegW-1:0] tap_moved;
+
+      assign tap_written[p][k] = tap_wen[p][k] ? tap_wdata[p][k] : tap_q[p][k];
+
+      if (k == 0) begin : g_first
+        assign tap_moved = CursorTapReg;
+      end else begin : g_later
+        assign tap_moved = tap_written[p][k-1];
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           tap_q[p][k] <= '0;
-        end else if (tap_wen[p][k]) begin
-          tap_q[p][k] <= tap_wdata[p][k];
+        end else if (tap_move[p] || tap_wen[p][k]) begin
+          tap_q[p][k] <= tap_move[p] ? tap_moved : tap_wdata[p][k];
         end
       end
 
@@ -213,7 +241,9 @@ module lor_slicer
     );
 
     assign slc_all_qualify_o[p] = slc_all_out_s9_o[p].qualify && !rxf_slc_clip_block_i[p] &&
-        !seq_slc_loop_i.hold && !realign_block;
+        !seq_slc_loop_i.hold && !realign_block && !align_slc_move_i.block[p];
   end
+
+  assign slc_mon_align_block_o = align_slc_move_i.block;
 
 endmodule

@@ -7,6 +7,10 @@ module lor_ffe_chk
     input timebase_t tb_i,
     input logic cfg_ffe_ref_pair_i,
     input logic gap_close_i,
+    input logic align_ffe_apply_i,
+    input logic align_ffe_later_i,
+    input logic [FfeTaps-1:0] coef_wen,
+    input logic [FfeTaps-1:0][FfeRegW-1:0] coef_wdata,
     input logic [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
     input logic [FfeTaps-1:0][FfeRegW-1:0] coef,
     input logic [FfeSumW-1:0] y_q,
@@ -40,6 +44,66 @@ module lor_ffe_chk
 
   assert property (@(posedge clk_i) disable iff (checks_off)
                    cfg_ffe_ref_pair_i |-> coef[FfePreTap] == '0);
+
+  // Alignment move
+  // Every adapted register takes its neighbour after the write-back of the
+  // same edge. The main tap keeps its value and no precursor survives a move
+  // one tap earlier.
+  localparam logic [FfeRegW-1:0] MainTapReg = FfeRegW'(FfeMainValue) << GuardW;
+
+  logic [FfeTaps-1:0][FfeRegW-1:0] written;
+  logic [FfeTaps-1:0][FfeRegW-1:0] moved;
+
+  always_comb begin
+    for (int unsigned k = 0; k < FfeTaps; k++) begin
+      written[k] = coef_wen[k] ? coef_wdata[k] : coef[k];
+      if (k == FfeMainTap) written[k] = MainTapReg;
+      if (k == FfePreTap && cfg_ffe_ref_pair_i) written[k] = '0;
+    end
+    for (int unsigned k = 0; k < FfeTaps; k++) begin
+      if (align_ffe_later_i) begin
+        moved[k] = (k == 0) ? '0 : written[k-1];
+      end else begin
+        moved[k] = (k < FfeMainTap || k == FfeTaps - 1) ? '0 : written[k+1];
+      end
+      if (k == FfeMainTap) moved[k] = MainTapReg;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (checks_off) !tb_i.win_edge |=> $stable(
+      align_ffe_apply_i
+  ) && $stable(
+      align_ffe_later_i
+  ));
+
+  for (genvar k = 0; k < FfeTaps; k++) begin : g_move
+    if (k != FfePreTap) begin : g_check
+      assert property (@(posedge clk_i) disable iff (checks_off)
+                       tb_i.win_edge && align_ffe_apply_i |=> coef[k] == $past(
+          moved[k]
+      ));
+    end else begin : g_check_pre
+      assert property (@(posedge clk_i) disable iff (checks_off)
+                       tb_i.win_edge && align_ffe_apply_i && !cfg_ffe_ref_pair_i |=>
+                           cfg_ffe_ref_pair_i || coef[k] == $past(
+          moved[k]
+      ));
+    end
+
+    // Outside a move a register changes only by its own write-back
+    if (k != FfeMainTap && k != FfePreTap) begin : g_hold
+      assert property (@(posedge clk_i) disable iff (checks_off)
+                       !(tb_i.win_edge && align_ffe_apply_i) && !coef_wen[k] |=> $stable(
+          coef[k]
+      ));
+    end else if (k == FfePreTap) begin : g_hold_pre
+      assert property (@(posedge clk_i) disable iff (checks_off)
+                       !(tb_i.win_edge && align_ffe_apply_i) && !coef_wen[k] &&
+                       !cfg_ffe_ref_pair_i |=> cfg_ffe_ref_pair_i || $stable(
+          coef[k]
+      ));
+    end
+  end
 
   // Delay line moves one age per window, and two behind the main tap where
   // it closes a gap

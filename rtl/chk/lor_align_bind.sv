@@ -1,0 +1,11 @@
+// Alignment checker binding
+bind lor_align lor_align_chk u_align_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .tb_i(tb_i),
+    .cfg_i(cfg_i),
+    .seq_align_restart_i(seq_align_restart_i),
+    .decide(decide),
+    .align_all_status_o(align_all_status_o),
+    .align_all_move_o(align_all_move_o)
+);

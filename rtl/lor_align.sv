@@ -1,0 +1,231 @@
+// Per-pair symbol alignment
+//
+// Every pair other than the reference pair watches the stated value of its
+// FFE first precursor. Once the reference loop has settled and the pair's MSE
+// is under 2^LEVEL, a precursor that stays past the MINUS or PLUS level for
+// 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol. We send the move two windows after the
+// decision, so that the FFE, the DFE and the alignment status change at the
+// same edge, and hold the pair's qualify low for 29 windows from the decision.
+module lor_align
+  import lor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Only run, the window edge and the slot are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input timebase_t tb_i,
+    // Only the role, the reference pair and ALIGN_CTRL are used
+    input csr_cfg_t cfg_i,
+    // Only the timing loop enable is used
+    input loop_ctrl_t seq_align_loop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_state_e seq_align_state_i,
+    input logic seq_align_restart_i,
+    input logic ted_align_acquired_i,
+    input logic ted_align_freq_locked_i,
+    input logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_i,
+    input logic [NumPairs-1:0][31:0] mon_align_mse_i,
+    output align_status_t align_all_status_o,
+    output align_move_t align_all_move_o
+);
+
+  localparam int unsigned LevelW = FfeW + 1;
+  localparam int unsigned BlockCountW = $clog2(AlignBlockWindows + 1);
+  localparam logic [SlotW-1:0] PreSlot = SlotW'((FfePreTap < FfeClass0Taps) ? 0 :
+      (FfePreTap < FfeClass0Taps + FfeClass1Taps) ? 1 : 2);
+
+  logic window_load;
+  logic restart;
+
+  assign window_load = tb_i.run & tb_i.win_edge;
+  assign restart = seq_align_restart_i;
+
+  // Reference loop settled
+  logic [AlignSettleW-1:0] settle_q;
+  logic [AlignSettleW-1:0] settle_level;
+  logic settled;
+
+  assign settle_level = AlignSettleW'({cfg_i.align.settle, AlignSettleShift'(0)});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (window_load) begin
+      if (restart) begin
+        settle_q <= '0;
+      end else if (seq_align_loop_i.ted && ted_align_freq_locked_i && (settle_q != '1)) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  // FREQ_LOCKED already includes the release of the loop hold
+  assign settled = cfg_i.role_master ? ted_align_acquired_i :
+      (ted_align_freq_locked_i && (settle_q >= settle_level));
+
+  // Precursor levels
+  logic signed [LevelW-1:0] minus_level;
+  logic signed [LevelW-1:0] plus_level;
+
+  assign minus_level = -$signed(LevelW'({cfg_i.align.minus, AlignLevelShift'(0)}));
+  assign plus_level  = $signed(LevelW'({cfg_i.align.plus, AlignLevelShift'(0)}));
+
+  localparam logic [AlignW-1:0] AlignMinus = AlignW'(-1);
+  localparam logic [AlignW-1:0] AlignPlus = AlignW'(1);
+
+  logic [NumPairs-1:0][AlignW-1:0] align_q;
+  logic [NumPairs-1:0] ask_live;
+  logic [NumPairs-1:0] later_live;
+
+  always_comb begin
+    logic signed [LevelW-1:0] pre;
+    logic down;
+    logic up;
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      pre = $signed({ffe_align_pre_i[p][FfeW-1], ffe_align_pre_i[p]});
+      down = (cfg_i.align.minus != '0) && (pre <= minus_level) && (align_q[p] != AlignMinus);
+      up = (cfg_i.align.plus != '0) && (pre >= plus_level) && (align_q[p] != AlignPlus);
+      ask_live[p] = down || up;
+      later_live[p] = !down;
+    end
+  end
+
+  // The lanes read the precursor in its own slot only, so we sample it there.
+  // Later slots may already hold a write-back that belongs to the next window.
+  logic [NumPairs-1:0] ask_q;
+  logic [NumPairs-1:0] later_q;
+  logic [NumPairs-1:0] ask;
+  logic [NumPairs-1:0] later;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ask_q   <= '0;
+      later_q <= '0;
+    end else if (tb_i.run && (tb_i.slot == PreSlot)) begin
+      ask_q   <= ask_live;
+      later_q <= later_live;
+    end
+  end
+
+  if (PreSlot == SlotW'(2)) begin : g_pre_last
+    assign ask   = ask_live;
+    assign later = later_live;
+  end else begin : g_pre_early
+    assign ask   = ask_q;
+    assign later = later_q;
+  end
+
+  // Dwell and decision
+  logic [NumPairs-1:0][AlignDwellW-1:0] dwell_q;
+  logic [NumPairs-1:0][BlockCountW-1:0] block_q;
+  logic [NumPairs-1:0] active;
+  logic [NumPairs-1:0] decide;
+  logic done_q;
+  logic training;
+
+  assign training = (seq_align_state_i == SeqFfe) || (seq_align_state_i == SeqNext);
+
+  always_comb begin
+    logic [AlignDwellW:0] dwell_next;
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) && training &&
+          settled && !done_q && (block_q[p] == '0) &&
+          ((cfg_i.align.level == '0) || ((mon_align_mse_i[p] >> cfg_i.align.level) == '0));
+      dwell_next = {1'b0, dwell_q[p]} + 1'b1;
+      decide[p] = active[p] && ask[p] &&
+          (dwell_next >= ((AlignDwellW + 1)'(1) << cfg_i.align.dwell));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dwell_q <= '0;
+    end else if (window_load) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        if (restart || !active[p] || !ask[p] || decide[p]) begin
+          dwell_q[p] <= '0;
+        end else begin
+          dwell_q[p] <= dwell_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Block of every pair, which a restart does not stop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q <= '0;
+    end else if (window_load) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        if (decide[p]) begin
+          block_q[p] <= BlockCountW'(AlignBlockWindows);
+        end else if (block_q[p] != '0) begin
+          block_q[p] <= block_q[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Moves in flight
+  logic [NumPairs-1:0] decided_q;
+  logic [NumPairs-1:0] decided_later_q;
+  logic [NumPairs-1:0] pending_q;
+  logic [NumPairs-1:0] apply_q;
+  logic [NumPairs-1:0] apply_later_q;
+  logic [NumPairs-1:0] apply;
+  logic flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= '0;
+      decided_later_q <= '0;
+      pending_q <= '0;
+      apply_q <= '0;
+      apply_later_q <= '0;
+    end else if (window_load) begin
+      decided_q <= decide;
+      decided_later_q <= later;
+      pending_q <= decided_q;
+      apply_q <= restart ? '0 : decided_q;
+      apply_later_q <= decided_later_q;
+    end
+  end
+
+  // A move whose edge ends the restart window or comes later is dropped
+  assign apply  = restart ? '0 : apply_q;
+  assign flight = |(decided_q | pending_q);
+
+  // Alignment and final choice
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_q <= '0;
+      done_q  <= 1'b0;
+    end else if (window_load) begin
+      if (restart) begin
+        align_q <= '0;
+        done_q  <= 1'b0;
+      end else begin
+        for (int unsigned p = 0; p < NumPairs; p++) begin
+          if (apply[p]) begin
+            align_q[p] <= apply_later_q[p] ? align_q[p] + 1'b1 : align_q[p] - 1'b1;
+          end
+        end
+        if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && !flight) begin
+          done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    align_all_status_o.done = done_q;
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      align_all_status_o.pair[p] = align_q[p];
+      align_all_move_o.block[p]  = block_q[p] != '0;
+    end
+    align_all_move_o.carry = flight;
+    align_all_move_o.apply = apply;
+    align_all_move_o.later = apply_later_q;
+  end
+
+endmodule
