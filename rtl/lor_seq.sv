@@ -3,7 +3,8 @@
 // The sequencer walks the start-up order from idle through AGC, the adaptation
 // phases and export to data, and follows the PCS low-power requests through
 // quiet and refresh. An adaptation phase ends at its duration or once every
-// pair's MSE is below its threshold. A failed export check restarts the
+// pair's MSE is below its threshold. A failed export check or a timing-loop
+// crossing blocked at the end of the line range before data restarts the
 // start-up from AGC, and in data a persistent MSE alarm starts a retrain. The
 // MSE compares are registered in slot 1 and the state moves at the window edge.
 module lor_seq
@@ -19,6 +20,7 @@ module lor_seq
     input logic afe_seq_lpi_s0_i,
     input logic afe_seq_data_start_s0_i,
     input logic [NumPairs-1:0][31:0] mon_seq_mse_i,
+    input logic ted_seq_line_block_i,
     output seq_state_e seq_all_state_o,
     output group_ctrl_t [NumGroups-1:0] seq_lms_group_o,
     output loop_ctrl_t seq_all_loop_o,
@@ -97,6 +99,7 @@ module lor_seq
 
   // MSE compares, registered in slot 1
   logic [SettleW-1:0] settle_length;
+  logic settled;
   logic settled_q;
   logic converged_q;
   logic export_ok_q;
@@ -106,6 +109,7 @@ module lor_seq
   logic [NumPairs-1:0] over_alarm;
 
   assign settle_length = SettleW'(1) << (5'(cfg_i.mse_shift) + 5'd2);
+  assign settled = count_inc >= (DurW + 1)'(settle_length);
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
@@ -122,9 +126,10 @@ module lor_seq
       export_ok_q <= 1'b0;
       over_q <= '0;
     end else if (compare_load) begin
-      settled_q <= count_inc >= (DurW + 1)'(settle_length);
+      settled_q <= settled;
       converged_q <= (threshold != '0) && (&below_phase);
-      export_ok_q <= (cfg_i.mse_threshold[ThreshData] == '0) || (&below_data);
+      // A DFE phase shorter than the settle time exports unchecked
+      export_ok_q <= !settled || (cfg_i.mse_threshold[ThreshData] == '0) || (&below_data);
       over_q <= over_alarm;
     end
   end
@@ -213,10 +218,17 @@ module lor_seq
       SeqRefresh: if (phase_done) state_d = SeqData;
       default: state_d = SeqIdle;
     endcase
+
+    // A blocked crossing before data overrides every other move. The block
+    // is decided in slot 1 of the same window, so it is ready for this edge.
+    if (ted_seq_line_block_i && state_q >= SeqAgc && state_q <= SeqExport) begin
+      state_d = SeqAgc;
+      restart = 1'b1;
+    end
   end
 
   always_comb begin
-    if (state_d != state_q) begin
+    if (state_d != state_q || restart) begin
       count_d = '0;
     end else if (count_inc[DurW]) begin
       count_d = count_q;

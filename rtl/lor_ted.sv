@@ -5,10 +5,11 @@
 // with three quarters of the unreduced decision, against a programmable
 // first-precursor target, so the postcursor ISI that the DFE removes never
 // enters it. A proportional and integral loop feeds a 28-bit phase accumulator
-// whose bits 23 to 14 go to the AFE in the slave role, and a detector value
-// from window T moves the phase held in window T + 1. In the master role a
-// slew-limited follower with a deadband drives the code instead, and a step
-// across a whole symbol is sent out as a realignment.
+// whose bits 23 to 14 go to the AFE in the slave role, where the integrator
+// keeps turning the phase in every window and the gains shift in gears. In the
+// master role a slew-limited follower with a deadband drives the code instead,
+// a step across a whole symbol is sent out as a realignment, and a step that
+// would take the transmit lines out of their range is blocked.
 module lor_ted
   import lor_pkg::*;
 (
@@ -28,6 +29,12 @@ module lor_ted
     input logic [NumPairs-1:0] slc_ted_qualify_i,
     output logic [PhaseCodeW-1:0] ted_afe_phase_o,
     output realign_t ted_all_realign_o,
+    output logic signed [LineOffW-1:0] ted_afe_line_target_o,
+    output logic ted_seq_line_block_o,
+    output logic ted_csr_line_block_o,
+    output logic ted_csr_freq_locked_o,
+    output logic [TedGearW-1:0] ted_csr_gear_o,
+    output irq_events_t ted_csr_irq_o,
     output logic ted_csr_phase_acquired_o
 );
 
@@ -179,7 +186,9 @@ module lor_ted
   // Loop hold. While held the loop does not run, and a reference pair that
   // stays far above the release level is moved by half a symbol every STEP
   // windows, since a phase that puts much of the cursor into the pinned
-  // precursor never trains. The MSE compares sit in slot 1.
+  // precursor never trains. The step flips bit 23 rather than adding to it,
+  // so the search never changes the whole-symbol part and cannot walk the
+  // transmit lines to the end of their range. The MSE compares sit in slot 1.
   localparam logic [PhaseAccW-1:0] HalfSymbol = PhaseAccW'(1) << (PhaseCodeLsb + PhaseCodeW - 1);
 
   logic hold_release_q;
@@ -278,6 +287,34 @@ module lor_ted
     end
   end
 
+  // Gear shift, slave role only. Gear g uses KP_ACQ + g and KI_ACQ + 2 g,
+  // each limited to its LOOP_GAIN value, and moves up by one every STEP
+  // running windows until both limits are met or g is 15. The shifts are
+  // taken in slot 0, off the path of the detector sum.
+  logic [TedGearW-1:0] gear_q;
+  logic [TedGearStepW-1:0] gear_count_q;
+  logic gear_on;
+  logic [5:0] gear_kp;
+  logic [6:0] gear_ki;
+  logic [4:0] kp_shift_q;
+  logic [4:0] ki_shift_q;
+
+  assign gear_on = !cfg_i.role_master && (cfg_i.ted_gear_step != '0);
+  assign gear_kp = 6'(cfg_i.ted_gear_kp_acq) + 6'(gear_q);
+  assign gear_ki = 7'(cfg_i.ted_gear_ki_acq) + 7'({gear_q, 1'b0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kp_shift_q <= '0;
+      ki_shift_q <= '0;
+    end else if (detect_load) begin
+      kp_shift_q <= (gear_on && gear_kp < 6'(cfg_i.ted_kp_shift)) ? gear_kp[4:0] :
+          cfg_i.ted_kp_shift;
+      ki_shift_q <= (gear_on && gear_ki < 7'(cfg_i.ted_ki_shift)) ? gear_ki[4:0] :
+          cfg_i.ted_ki_shift;
+    end
+  end
+
   logic signed [RoundW-1:0] ted_wide;
   logic signed [TedIntW-1:0] integ_floor;
   logic signed [PhaseAccW-1:0] prop_floor;
@@ -287,8 +324,8 @@ module lor_ted
   logic prop_round_q;
 
   assign ted_wide = RoundW'(ted);
-  assign integ_floor = TedIntW'(ted) >>> cfg_i.ted_ki_shift;
-  assign prop_floor = PhaseAccW'(ted >>> cfg_i.ted_kp_shift);
+  assign integ_floor = TedIntW'(ted) >>> ki_shift_q;
+  assign prop_floor = PhaseAccW'(ted >>> kp_shift_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,8 +336,8 @@ module lor_ted
     end else if (step_load) begin
       integ_floor_q <= integ_floor;
       prop_floor_q  <= prop_floor;
-      integ_round_q <= round_carry(ted_wide, cfg_i.ted_ki_shift);
-      prop_round_q  <= round_carry(ted_wide, cfg_i.ted_kp_shift);
+      integ_round_q <= round_carry(ted_wide, ki_shift_q);
+      prop_round_q  <= round_carry(ted_wide, kp_shift_q);
     end
   end
 
@@ -371,7 +408,12 @@ module lor_ted
 
   // Loop filter. Once the master-role phase is acquired the integrator
   // holds, because the partner is loop-timed to us and has no frequency
-  // offset to track.
+  // offset to track. It also holds in a window whose crossing is blocked at
+  // the edge of the line range. In the slave role the phase advances by the
+  // integrator in every window, so a hold of the loop keeps the acquired
+  // frequency.
+  logic line_block_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integ_q <= '0;
@@ -386,11 +428,57 @@ module lor_ted
         end else if (limit_low) begin
           phase_q <= {follow_pos_q - limit, PhaseCodeLsb'(0)};
         end else begin
-          if (!acquired_q) integ_q <= integ_d;
+          if (!acquired_q && !line_block_q) integ_q <= integ_d;
           phase_q <= phase_next;
         end
       end else if (hold_step) begin
-        phase_q <= phase_q + HalfSymbol;
+        phase_q <= (cfg_i.role_master ? phase_q : phase_base_q) ^ HalfSymbol;
+      end else if (!cfg_i.role_master) begin
+        phase_q <= phase_base_q;
+      end
+    end
+  end
+
+  // Gear state. The last-gear test of the advance is taken in slot 1.
+  // FREQ_LOCKED is the same test on the values held in the window, without a
+  // flop, because a flop would show the previous window's fields.
+  logic [TedGearW-1:0] gear_inc;
+  logic [TedGearStepW:0] gear_count_inc;
+  logic gear_last_q;
+  logic gear_due_q;
+  logic gear_move;
+  logic gear_last;
+
+  assign gear_inc = gear_q + 1'b1;
+  assign gear_count_inc = {1'b0, gear_count_q} + 1'b1;
+  assign gear_last = (cfg_i.ted_gear_step == '0) || (gear_q == '1) ||
+      ((gear_kp >= 6'(cfg_i.ted_kp_shift)) && (gear_ki >= 7'(cfg_i.ted_ki_shift)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_last_q <= 1'b0;
+      gear_due_q  <= 1'b0;
+    end else if (step_load) begin
+      gear_last_q <= gear_last;
+      gear_due_q  <= gear_count_inc >= (TedGearStepW + 1)'(cfg_i.ted_gear_step);
+    end
+  end
+
+  assign gear_move = gear_on && loop_take && !gear_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_q <= '0;
+      gear_count_q <= '0;
+    end else if (window_load) begin
+      if (seq_ted_restart_i) begin
+        gear_q <= '0;
+        gear_count_q <= '0;
+      end else if (gear_move && gear_due_q) begin
+        gear_q <= gear_inc;
+        gear_count_q <= '0;
+      end else if (gear_move) begin
+        gear_count_q <= gear_count_inc[TedGearStepW-1:0];
       end
     end
   end
@@ -430,8 +518,16 @@ module lor_ted
       cfg_i.group[GrpNext].freeze;
 
   // Step decision. The slew limit applies once the phase is acquired.
+  localparam logic signed [FollowW-PhaseCodeW-1:0] WholeMax =
+      (FollowW - PhaseCodeW)'(LineOffsetMax);
+
   logic signed [FollowW-1:0] deadband;
   logic signed [FollowW-1:0] cross_band;
+  logic signed [FollowW-1:0] up_band;
+  logic signed [FollowW-1:0] down_band;
+  logic last_up_q;
+  logic last_down_q;
+  logic clear_of_edge;
   logic [SlewW-1:0] slew_min;
   logic step_allowed;
   logic at_code_top;
@@ -440,6 +536,13 @@ module lor_ted
   logic want_down;
   logic cross_up;
   logic cross_down;
+  logic cross_due_up;
+  logic cross_due_down;
+  logic signed [FollowW-PhaseCodeW-1:0] whole;
+  logic signed [FollowW-PhaseCodeW-1:0] whole_up;
+  logic signed [FollowW-PhaseCodeW-1:0] whole_down;
+  logic range_up;
+  logic range_down;
   logic near;
   logic [AcquireW:0] acquire_inc;
   logic acquire_full;
@@ -450,8 +553,26 @@ module lor_ted
   assign step_allowed = (cross_hold_q == '0) && (!acquired_q || slew_timer_q >= slew_min);
   assign at_code_top = follow_pos_q[PhaseCodeW-1:0] == PhaseCodeW'(CodeMax);
   assign at_code_bottom = follow_pos_q[PhaseCodeW-1:0] == '0;
-  assign cross_up = at_code_top && !cross_block && (follow_diff_q > cross_band);
-  assign cross_down = at_code_bottom && !cross_block && (follow_diff_q < -cross_band);
+
+  // Line range. A crossing that would take the whole-symbol part outside
+  // +/-LineOffsetMax is blocked whatever the other inhibits say.
+  assign whole = follow_pos_q[FollowW-1:PhaseCodeW];
+  assign whole_up = whole + 1'b1;
+  assign whole_down = whole - 1'b1;
+  assign range_up = (whole_up > WholeMax) || (whole_up < -WholeMax);
+  assign range_down = (whole_down > WholeMax) || (whole_down < -WholeMax);
+  // Only a crossing back against the last one needs the hysteresis, so a
+  // slow drift runs on through the boundary without waiting at the edge. The
+  // last crossing is forgotten once the code is the hysteresis away from the
+  // boundary.
+  assign clear_of_edge = (follow_pos_q[PhaseCodeW-1:0] >= PhaseCodeW'(CrossHysteresis)) &&
+      (follow_pos_q[PhaseCodeW-1:0] <= PhaseCodeW'(CodeMax - CrossHysteresis));
+  assign up_band = last_down_q ? cross_band : deadband;
+  assign down_band = last_up_q ? cross_band : deadband;
+  assign cross_due_up = at_code_top && (follow_diff_q > up_band);
+  assign cross_due_down = at_code_bottom && (follow_diff_q < -down_band);
+  assign cross_up = cross_due_up && !cross_block && !range_up;
+  assign cross_down = cross_due_down && !cross_block && !range_down;
   assign want_up = at_code_top ? cross_up : (follow_diff_q > deadband);
   assign want_down = at_code_bottom ? cross_down : (follow_diff_q < -deadband);
   assign near = (follow_diff_q <= deadband) && (follow_diff_q >= -deadband);
@@ -469,12 +590,15 @@ module lor_ted
       step_up_q <= 1'b0;
       step_down_q <= 1'b0;
       step_cross_q <= 1'b0;
+      line_block_q <= 1'b0;
       acquire_next_q <= '0;
       acquire_reach_q <= 1'b0;
     end else if (step_load) begin
       step_up_q <= step_allowed & want_up;
       step_down_q <= step_allowed & want_down;
       step_cross_q <= step_allowed & (cross_up | cross_down);
+      line_block_q <= cfg_i.role_master & seq_ted_loop_i.ted & !seq_ted_restart_i & step_allowed &
+          ((cross_due_up & range_up) | (cross_due_down & range_down));
       if (!near) begin
         acquire_next_q <= '0;
       end else if (acquire_full) begin
@@ -498,10 +622,14 @@ module lor_ted
       follow_pos_q <= '0;
       slew_timer_q <= '0;
       cross_hold_q <= '0;
+      last_up_q <= 1'b0;
+      last_down_q <= 1'b0;
     end else if (window_load && seq_ted_restart_i) begin
       follow_pos_q <= '0;
       slew_timer_q <= '0;
       cross_hold_q <= CrossHoldW'(CrossHold);
+      last_up_q <= 1'b0;
+      last_down_q <= 1'b0;
     end else if (follow_run) begin
       if (step_up_q) begin
         follow_pos_q <= follow_pos_q + 1'b1;
@@ -514,6 +642,13 @@ module lor_ted
         slew_timer_q <= slew_timer_q + 1'b1;
       end
       if (step_cross_q) begin
+        last_up_q   <= step_up_q;
+        last_down_q <= step_down_q;
+      end else if (clear_of_edge) begin
+        last_up_q   <= 1'b0;
+        last_down_q <= 1'b0;
+      end
+      if (step_cross_q) begin
         cross_hold_q <= CrossHoldW'(CrossHold);
       end else if (cross_hold_q != '0) begin
         cross_hold_q <= cross_hold_q - 1'b1;
@@ -521,8 +656,10 @@ module lor_ted
     end
   end
 
-  // Acquisition. The count keeps its value in the windows in which the
-  // follower does not run, and the bit clears there.
+  // Acquisition. Only windows in which the loop runs count, because a held
+  // loop sits at d = 0 by construction and would look acquired before its
+  // release. A search step clears the count. The bit clears in the windows in
+  // which the follower does not run.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acquire_count_q <= '0;
@@ -531,8 +668,12 @@ module lor_ted
       acquire_count_q <= '0;
       acquired_q <= 1'b0;
     end else if (follow_run) begin
-      acquire_count_q <= acquire_next_q;
-      acquired_q <= acquired_q | acquire_reach_q;
+      if (loop_take) begin
+        acquire_count_q <= acquire_next_q;
+        acquired_q <= acquired_q | acquire_reach_q;
+      end else if (hold_step) begin
+        acquire_count_q <= '0;
+      end
     end else if (window_load) begin
       acquired_q <= 1'b0;
     end
@@ -540,40 +681,49 @@ module lor_ted
 
   // Realignment, held in the one window that first carries the new code
   realign_t realign_q;
-  logic last_realign_q;
-  logic last_forward_q;
-  logic [RestoreTimerW-1:0] restore_timer_q;
-  logic restore_recent;
-
-  // Guards older than the timer describe an echo that has since moved, so a
-  // late crossing back starts from zero instead of restoring them
-  assign restore_recent = restore_timer_q != RestoreTimerW'(RestoreTimerMax);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       realign_q <= '0;
-      last_realign_q <= 1'b0;
-      last_forward_q <= 1'b0;
-      restore_timer_q <= RestoreTimerW'(RestoreTimerMax);
     end else if (window_load) begin
       realign_q <= '0;
-      if (seq_ted_restart_i) begin
-        last_realign_q  <= 1'b0;
-        restore_timer_q <= RestoreTimerW'(RestoreTimerMax);
-      end else if (follow_run && step_cross_q) begin
-        realign_q.valid <= 1'b1;
+      if (follow_run && step_cross_q) begin
+        realign_q.valid   <= 1'b1;
         realign_q.forward <= step_up_q;
-        realign_q.restore <= last_realign_q & (last_forward_q != step_up_q) & restore_recent;
-        last_realign_q <= 1'b1;
-        last_forward_q <= step_up_q;
-        restore_timer_q <= '0;
-      end else if (follow_run && restore_recent) begin
-        restore_timer_q <= restore_timer_q + 1'b1;
       end
     end
   end
 
+  // Line block status and interrupt. The block of window T is held in
+  // window T + 1, and the event pulses in the slot-0 cycle after the edge
+  // that starts a run of blocked windows.
+  logic line_status_q;
+  irq_events_t irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_status_q <= 1'b0;
+    end else if (window_load) begin
+      line_status_q <= line_block_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= '0;
+    end else begin
+      irq_q <= '0;
+      irq_q.line_block <= window_load & line_block_q & !line_status_q;
+    end
+  end
+
   assign ted_all_realign_o = realign_q;
+  assign ted_afe_line_target_o = follow_pos_q[PhaseCodeW+:LineOffW];
+  assign ted_seq_line_block_o = line_block_q;
+  assign ted_csr_line_block_o = line_status_q;
+  assign ted_csr_freq_locked_o = !cfg_i.role_master && !hold_active && gear_last;
+  assign ted_csr_gear_o = gear_q;
+  assign ted_csr_irq_o = irq_q;
   assign ted_csr_phase_acquired_o = acquired_q;
   assign ted_afe_phase_o = cfg_i.role_master ? follow_pos_q[PhaseCodeW-1:0] :
       phase_q[PhaseCodeLsb+:PhaseCodeW];

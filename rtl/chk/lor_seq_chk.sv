@@ -11,6 +11,7 @@ module lor_seq_chk
     input logic afe_seq_lpi_s0_i,
     input logic afe_seq_data_start_s0_i,
     input logic [NumPairs-1:0][31:0] mon_seq_mse_i,
+    input logic ted_seq_line_block_i,
     input seq_state_e seq_all_state_o,
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_o,
     input loop_ctrl_t seq_all_loop_o,
@@ -40,9 +41,11 @@ module lor_seq_chk
 
   logic window_load;
   seq_state_e state;
+  logic line_restart;
 
   assign window_load = tb_i.win_edge & tb_i.run;
   assign state = seq_all_state_o;
+  assign line_restart = ted_seq_line_block_i && (state inside {[SeqAgc : SeqExport]});
 
   function automatic seq_state_e successor(seq_state_e current);
     unique case (current)
@@ -137,7 +140,8 @@ module lor_seq_chk
     end else begin
       state_prev_q <= state;
       duration_prev_q <= duration;
-      if (entered) begin
+      // A restart starts the AGC phase again, even from AGC itself
+      if (entered || (window_load && line_restart)) begin
         windows_q <= '0;
         duration_moved_q <= 1'b0;
       end else begin
@@ -161,7 +165,7 @@ module lor_seq_chk
       $past(state)
   ) || ($past(
       state
-  ) == SeqDfe && state == SeqAgc) || ($past(
+  ) inside {[SeqAgc : SeqExport]} && state == SeqAgc) || ($past(
       state
   ) == SeqData && state inside {[SeqAgc : SeqDfe]})));
 
@@ -171,7 +175,7 @@ module lor_seq_chk
 
   a_export_waits_for_pcs :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      (window_load && state == SeqExport) |=> (state == SeqData) == $past(
+      (window_load && state == SeqExport && !line_restart) |=> (state == SeqData) == $past(
       afe_seq_data_start_s0_i
   ));
 
@@ -191,7 +195,7 @@ module lor_seq_chk
   a_phase_length :
   assert property (@(posedge clk_i) disable iff (checks_off) (window_load && is_timed(
       state
-  ) && !duration_moved_q && duration == duration_prev_q) |=> (state != $past(
+  ) && !duration_moved_q && duration == duration_prev_q && !line_restart) |=> (state != $past(
       state
   )) == ($past(
       windows_q
@@ -204,9 +208,11 @@ module lor_seq_chk
   // Export check and restart window
   a_export_check :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      (window_load && state == SeqDfe) |=> (state == SeqExport) == ($past(
+      (window_load && state == SeqDfe && !line_restart) |=> (state == SeqExport) == ($past(
       state
-  ) != state && ($past(
+  ) != state && (!$past(
+      settled
+  ) || $past(
       cfg_i.mse_threshold[ThreshData]
   ) == '0 || $past(
       all_below(mon_seq_mse_i, cfg_i.mse_threshold[ThreshData])
@@ -214,9 +220,18 @@ module lor_seq_chk
 
   a_restart_window :
   assert property (@(posedge clk_i) disable iff (checks_off) window_load |=>
-      seq_all_restart_o == ($past(
+      seq_all_restart_o == (($past(
       state
-  ) == SeqDfe && state == SeqAgc));
+  ) == SeqDfe && state == SeqAgc) || $past(
+      line_restart
+  )));
+
+  // A crossing blocked at the end of the line range restarts the start-up
+  // before data and is only held from data on
+  a_line_block_restart :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && line_restart) |=> (state == SeqAgc && seq_all_restart_o));
+
 
   a_restart_stable :
   assert property (@(posedge clk_i) disable iff (checks_off) !window_load |=> $stable(

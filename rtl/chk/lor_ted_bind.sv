@@ -13,6 +13,12 @@ bind lor_ted lor_ted_chk u_lor_ted_chk (
     .slc_ted_qualify_i(slc_ted_qualify_i),
     .ted_afe_phase_o(ted_afe_phase_o),
     .ted_all_realign_o(ted_all_realign_o),
+    .ted_afe_line_target_o(ted_afe_line_target_o),
+    .ted_seq_line_block_o(ted_seq_line_block_o),
+    .ted_csr_line_block_o(ted_csr_line_block_o),
+    .ted_csr_freq_locked_o(ted_csr_freq_locked_o),
+    .ted_csr_gear_o(ted_csr_gear_o),
+    .ted_csr_irq_o(ted_csr_irq_o),
     .ted_csr_phase_acquired_o(ted_csr_phase_acquired_o),
     .ted(ted),
     .integ_floor_q(integ_floor_q),
@@ -20,5 +26,7 @@ bind lor_ted lor_ted_chk u_lor_ted_chk (
     .phase_next(phase_next),
     .integ_q(integ_q),
     .phase_q(phase_q),
-    .follow_pos_q(follow_pos_q)
+    .follow_pos_q(follow_pos_q),
+    .last_up_q(last_up_q),
+    .last_down_q(last_down_q)
 );

@@ -17,6 +17,12 @@ module lor_ted_chk
     input logic [NumPairs-1:0] slc_ted_qualify_i,
     input logic [PhaseCodeW-1:0] ted_afe_phase_o,
     input realign_t ted_all_realign_o,
+    input logic signed [LineOffW-1:0] ted_afe_line_target_o,
+    input logic ted_seq_line_block_o,
+    input logic ted_csr_line_block_o,
+    input logic ted_csr_freq_locked_o,
+    input logic [TedGearW-1:0] ted_csr_gear_o,
+    input irq_events_t ted_csr_irq_o,
     input logic ted_csr_phase_acquired_o,
     input logic signed [TedW-1:0] ted,
     input logic signed [TedIntW-1:0] integ_floor_q,
@@ -24,7 +30,9 @@ module lor_ted_chk
     input logic [PhaseAccW-1:0] phase_next,
     input logic signed [TedIntW-1:0] integ_q,
     input logic [PhaseAccW-1:0] phase_q,
-    input logic [FollowW-1:0] follow_pos_q
+    input logic [FollowW-1:0] follow_pos_q,
+    input logic last_up_q,
+    input logic last_down_q
 );
 
   // Checks start once a reset has been seen, so the unknown contents before
@@ -63,9 +71,38 @@ module lor_ted_chk
     end
   end
 
+  // Gear index and count of running windows, kept apart from the design
+  int unsigned gear_model_q;
+  int unsigned gear_count_model_q;
+  logic gear_on;
+  int unsigned kp_gear;
+  int unsigned ki_gear;
+
+  function automatic logic gear_is_last(int unsigned gear, csr_cfg_t cfg);
+    return cfg.ted_gear_step == 0 || gear == 15 ||
+        (int'(cfg.ted_gear_kp_acq) + gear >= int'(cfg.ted_kp_shift) &&
+        int'(cfg.ted_gear_ki_acq) + 2 * gear >= int'(cfg.ted_ki_shift));
+  endfunction
+
+  assign gear_on = !cfg_i.role_master && cfg_i.ted_gear_step != 0;
+
+  always_comb begin
+    kp_gear = int'(cfg_i.ted_kp_shift);
+    ki_gear = int'(cfg_i.ted_ki_shift);
+    if (gear_on) begin
+      if (int'(cfg_i.ted_gear_kp_acq) + gear_model_q < kp_gear) begin
+        kp_gear = int'(cfg_i.ted_gear_kp_acq) + gear_model_q;
+      end
+      if (int'(cfg_i.ted_gear_ki_acq) + 2 * gear_model_q < ki_gear) begin
+        ki_gear = int'(cfg_i.ted_gear_ki_acq) + 2 * gear_model_q;
+      end
+    end
+  end
+
   // Expected detector and loop state in plain integer arithmetic. The loop
   // state is a flop of its own, compared with the unit in every cycle.
   longint ted_expected;
+  longint flywheel;
   longint integ_step;
   longint integ_wide;
   longint integ_next;
@@ -89,12 +126,14 @@ module lor_ted_chk
       ted_expected = longint'(cfg_i.ted_target) * 128 -
           (slc_ted_out_s9_i[ref_pair].sign ? -512 : 512) * err_prev_q[ref_pair];
     end
-    integ_step = round_shift(ted_expected, int'(cfg_i.ted_ki_shift));
+    integ_step = round_shift(ted_expected, ki_gear);
     integ_wide = integ_model_q + integ_step;
     integ_next = (integ_wide > smax(TedIntW)) ?
         smax(TedIntW) : (integ_wide < smin(TedIntW)) ? smin(TedIntW) : integ_wide;
-    phase_expected = (phase_model_q + round_shift(ted_expected, int'(cfg_i.ted_kp_shift)) +
+    phase_expected = (phase_model_q + round_shift(ted_expected, kp_gear) +
                       round_shift(integ_model_q, TedFreqShift)) & ((longint'(1) <<< PhaseAccW) - 1);
+    flywheel = (phase_model_q + round_shift(integ_model_q, TedFreqShift)) &
+        ((longint'(1) <<< PhaseAccW) - 1);
     limit = longint'(cfg_i.ted_deadband) + longint'(CrossHysteresis) + 1;
     limit_diff = ((phase_expected >>> PhaseCodeLsb) - longint'(follow_pos_q)) &
         ((longint'(1) <<< FollowW) - 1);
@@ -146,12 +185,53 @@ module lor_ted_chk
       phase_model_q <= ((longint'(follow_pos_q) + (limit_high ? limit : -limit)) &
           ((longint'(1) <<< FollowW) - 1)) <<< PhaseCodeLsb;
     end else if (loop_update) begin
-      if (!ted_csr_phase_acquired_o) integ_model_q <= integ_next;
+      if (!ted_csr_phase_acquired_o && !ted_seq_line_block_o) integ_model_q <= integ_next;
       phase_model_q <= phase_expected;
     end else if (hold_step) begin
-      phase_model_q <= (phase_model_q + (longint'(1) <<< 23)) & ((longint'(1) <<< PhaseAccW) - 1);
+      phase_model_q <= (cfg_i.role_master ? phase_model_q : flywheel) ^ (longint'(1) <<< 23);
+    end else if (window_load && !cfg_i.role_master) begin
+      phase_model_q <= flywheel;
     end
   end
+
+  // Gear moves
+  int unsigned gear_next;
+
+  always_comb begin
+    gear_next = gear_model_q;
+    if (seq_ted_restart_i) begin
+      gear_next = 0;
+    end else if (gear_on && loop_update && !gear_is_last(
+            gear_model_q, cfg_i
+        ) && gear_count_model_q + 1 >= int'(cfg_i.ted_gear_step)) begin
+      gear_next = gear_model_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_model_q <= 0;
+      gear_count_model_q <= 0;
+    end else if (window_load) begin
+      gear_model_q <= gear_next;
+      if (seq_ted_restart_i || gear_next != gear_model_q) begin
+        gear_count_model_q <= 0;
+      end else if (gear_on && loop_update && !gear_is_last(gear_model_q, cfg_i)) begin
+        gear_count_model_q <= gear_count_model_q + 1;
+      end
+    end
+  end
+
+  a_gear :
+  assert property (@(posedge clk_i) disable iff (checks_off) int'(ted_csr_gear_o) == gear_model_q);
+
+  // Locked once released in the last gear, slave role only
+  a_freq_locked :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      ted_csr_freq_locked_o == (!cfg_i.role_master && !held &&
+      gear_is_last(
+      gear_model_q, cfg_i
+  )));
 
   a_detector :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -191,10 +271,6 @@ module lor_ted_chk
   int unsigned step_gap_q;
   int unsigned realign_gap_q;
   int unsigned hold_left_q;
-  logic last_valid_q;
-  logic last_forward_q;
-  int unsigned restore_timer_q;
-  int unsigned restore_timer_prev_q;
   logic follow_enabled;
   int unsigned settle_q;
   logic block_prev_q;
@@ -218,10 +294,6 @@ module lor_ted_chk
       step_gap_q <= 0;
       realign_gap_q <= GapMax;
       hold_left_q <= 0;
-      last_valid_q <= 1'b0;
-      last_forward_q <= 1'b0;
-      restore_timer_q <= RestoreTimerMax;
-      restore_timer_prev_q <= RestoreTimerMax;
       settle_q <= 0;
       block_prev_q <= 1'b0;
       limit_prev_q <= 0;
@@ -243,27 +315,14 @@ module lor_ted_chk
       end else if (step_gap_q < GapMax) begin
         step_gap_q <= step_gap_q + 1;
       end
-      // The timer is 0 in the realignment window, so one enabled window later it reads 1
-      restore_timer_prev_q <= restore_timer_q;
-      if (ted_all_realign_o.valid) begin
-        restore_timer_q <= follow_enabled ? 1 : 0;
-      end else if (follow_enabled && restore_timer_q < RestoreTimerMax) begin
-        restore_timer_q <= restore_timer_q + 1;
-      end
       if (ted_all_realign_o.valid) begin
         realign_gap_q <= 1;
-        hold_left_q <= CrossHold;
-        last_valid_q <= 1'b1;
-        last_forward_q <= ted_all_realign_o.forward;
+        hold_left_q   <= CrossHold;
       end else begin
         if (realign_gap_q < GapMax) realign_gap_q <= realign_gap_q + 1;
         if (hold_left_q != 0) hold_left_q <= hold_left_q - 1;
       end
-      if (seq_ted_restart_i) begin
-        hold_left_q <= CrossHold;
-        last_valid_q <= 1'b0;
-        restore_timer_q <= RestoreTimerMax;
-      end
+      if (seq_ted_restart_i) hold_left_q <= CrossHold;
     end
   end
 
@@ -285,9 +344,7 @@ module lor_ted_chk
   a_realign_direction :
   assert property (@(posedge clk_i) disable iff (checks_off)
       (tb_i.run && ted_all_realign_o.valid) |->
-      (ted_all_realign_o.forward == (pos_delta == FollowW'(1)) &&
-      ted_all_realign_o.restore == (last_valid_q && last_forward_q != ted_all_realign_o.forward &&
-      restore_timer_prev_q < RestoreTimerMax)));
+      ted_all_realign_o.forward == (pos_delta == FollowW'(1)));
 
   a_realign_not_blocked :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -310,6 +367,91 @@ module lor_ted_chk
   a_code_held_after_crossing :
   assert property (@(posedge clk_i) disable iff (checks_off)
       (tb_i.run && hold_left_q != 0 && !restart_prev_q) |-> !pos_moved);
+
+  // Line range. The whole-symbol part stays within +/-LineOffsetMax, goes
+  // out as the line target, and a crossing at either end is blocked in every
+  // enabled master-role window that would take it.
+  localparam int unsigned CodeMax = (1 << PhaseCodeW) - 1;
+
+  logic signed [FollowW-PhaseCodeW-1:0] whole;
+  logic signed [FollowW-1:0] follow_diff;
+  int unsigned enabled_hold_q;
+  logic block_due_up;
+  logic block_due_down;
+  logic block_prev_window_q;
+
+  assign whole = follow_pos_q[FollowW-1:PhaseCodeW];
+  assign follow_diff = phase_q[PhaseCodeLsb+:FollowW] - follow_pos_q;
+  // Only a crossing back against the last one needs the hysteresis
+  assign block_due_up = int'(follow_pos_q[PhaseCodeW-1:0]) == CodeMax &&
+      int'(whole) == LineOffsetMax &&
+      int'(follow_diff) > int'(cfg_i.ted_deadband) + (last_down_q ? int'(CrossHysteresis) : 0);
+  assign block_due_down = follow_pos_q[PhaseCodeW-1:0] == '0 &&
+      int'(whole) == -int'(LineOffsetMax) &&
+      int'(follow_diff) < -(int'(cfg_i.ted_deadband) + (last_up_q ? int'(CrossHysteresis) : 0));
+
+  // Crossing hold in enabled windows, as the follower counts it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_hold_q <= 0;
+      block_prev_window_q <= 1'b0;
+    end else if (window_load) begin
+      block_prev_window_q <= ted_seq_line_block_o;
+      // A crossing loads the hold at the edge before its window C, so in
+      // window C it still reads CrossHold
+      if (seq_ted_restart_i) begin
+        enabled_hold_q <= CrossHold;
+      end else if (ted_all_realign_o.valid) begin
+        enabled_hold_q <= follow_enabled ? CrossHold - 1 : CrossHold;
+      end else if (follow_enabled && enabled_hold_q != 0) begin
+        enabled_hold_q <= enabled_hold_q - 1;
+      end
+    end
+  end
+
+  a_line_range :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      int'(whole) <= int'(LineOffsetMax) && int'(whole) >= -int'(LineOffsetMax));
+
+  a_line_target :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      ted_afe_line_target_o == whole[LineOffW-1:0]);
+
+  a_line_block_cause :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && ted_seq_line_block_o) |->
+      (cfg_i.role_master && follow_enabled && (block_due_up || block_due_down)));
+
+  a_line_block_taken :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && cfg_i.role_master && follow_enabled && enabled_hold_q == 0 &&
+      !ted_csr_phase_acquired_o && (block_due_up || block_due_down)) |-> ted_seq_line_block_o);
+
+  a_line_block_holds_follower :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && ted_seq_line_block_o) |=> $stable(
+      follow_pos_q
+  ));
+
+  a_line_block_status :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      tb_i.run |-> ted_csr_line_block_o == block_prev_window_q);
+
+  a_line_block_irq :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      ted_csr_irq_o == irq_events_t'(0) || ted_csr_irq_o == irq_events_t
+'{line_block: 1'b1, default: 1'b0}
+  );
+
+  a_line_block_irq_edge :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load |=> ted_csr_irq_o.line_block == (ted_csr_line_block_o && !$past(
+      ted_csr_line_block_o
+  )));
+
+  a_line_block_irq_pulse :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !window_load |=> !ted_csr_irq_o.line_block);
 
   a_slave_no_realign :
   assert property (@(posedge clk_i) disable iff (checks_off)
