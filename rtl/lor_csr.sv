@@ -61,6 +61,7 @@ module lor_csr
   localparam logic [WordAddrW-1:0] WordDiagTap = 14'h0040;
   localparam logic [WordAddrW-1:0] WordDiagAmplitude = 14'h0041;
   localparam logic [WordAddrW-1:0] WordDiagDistance = 14'h0042;
+  localparam logic [WordAddrW-1:0] WordAlign = 14'h0043;
 
   localparam logic [DataW-1:0] IdValue = 32'h4C4F_4543;
 
@@ -74,11 +75,16 @@ module lor_csr
   localparam int unsigned StatusDataMode = 6;
   localparam int unsigned StatusPhaseAcquired = 7;
   localparam int unsigned StatusDiagBusy = 8;
+  localparam int unsigned StatusLineBlock = 9;
+  localparam int unsigned StatusFreqLocked = 10;
+  localparam int unsigned StatusAlignDone = 11;
   localparam int unsigned StatusMseAlarm = 12;
+  localparam int unsigned PhaseLineOffset = 16;
+  localparam int unsigned PhaseGear = 24;
   localparam int unsigned DiagCtrlStart = 0;
 
   // Read-write registers
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     RegCtrl,
     RegIrqEnable,
     RegDurAgc,
@@ -110,10 +116,12 @@ module lor_csr
     RegAlarmCtrl,
     RegAlarmThresh,
     RegDiagCtrl,
-    RegTedHold
+    RegTedHold,
+    RegTedGear,
+    RegAlignCtrl
   } rw_reg_e;
 
-  localparam int unsigned NumRwRegs = 32;
+  localparam int unsigned NumRwRegs = 34;
 
   typedef logic [NumRwRegs-1:0][DataW-1:0] rw_image_t;
 
@@ -151,6 +159,8 @@ module lor_csr
       RegAlarmThresh: return 14'h0038;
       RegDiagCtrl: return 14'h0039;
       RegTedHold: return 14'h003B;
+      RegTedGear: return 14'h0045;
+      RegAlignCtrl: return 14'h0044;
       default: return '1;
     endcase
   endfunction
@@ -159,7 +169,7 @@ module lor_csr
   function automatic logic [DataW-1:0] rw_mask(rw_reg_e reg_index);
     unique case (reg_index)
       RegCtrl: return 32'h0000_0037;
-      RegIrqEnable: return 32'h0000_01FF;
+      RegIrqEnable: return 32'h0000_03FF;
       RegDurAgc, RegDurEcho, RegDurFfe, RegDurNext, RegDurDfe, RegDurRefresh: return 32'h000F_FFFF;
       RegGroupEcHead, RegGroupEcTail, RegGroupNext, RegGroupFfe, RegGroupDfe: return 32'h8F1F_1F1F;
       RegLoopStart: return 32'h000F_0F0F;
@@ -179,6 +189,8 @@ module lor_csr
       // START is not stored and reads 0
       RegDiagCtrl: return 32'hFFFF_FF30;
       RegTedHold: return 32'hFFFF_001F;
+      RegTedGear: return 32'hFFFF_1F1F;
+      RegAlignCtrl: return 32'hFF1F_FFF1;
       default: return '0;
     endcase
   endfunction
@@ -197,7 +209,7 @@ module lor_csr
       RegGroupFfe: return 32'h0300_0C09;
       RegGroupDfe: return 32'h0300_0100;
       RegLoopStart: return 32'h0003_0303;
-      RegLoopGain: return 32'h0C03_060A;
+      RegLoopGain: return 32'h0A03_060A;
       RegGainInit: return 32'd128;
       RegAgc: return 32'h0100_0200;
       RegImpulse: return 32'h0000_0010;
@@ -206,6 +218,13 @@ module lor_csr
       RegTedCtrl: return 32'h0002_4008;
       RegTedAcquire: return 32'h0000_1000;
       RegTedHold: return 32'h2000_000F;
+      RegTedGear: return 32'h0000_0000;
+      RegMseThreshEcho: return 32'd0;
+      RegMseThreshFfe: return 32'd50;
+      RegMseThreshNext: return 32'd8;
+      RegMseThreshDfe: return 32'd8;
+      RegMseThreshData: return 32'd1024;
+      RegAlignCtrl: return 32'h1014_A680;
       default: return '0;
     endcase
   endfunction
@@ -282,6 +301,15 @@ module lor_csr
     cfg.diag_tap_length = image[RegDiagCtrl][31:16];
     cfg.ted_hold_level = image[RegTedHold][4:0];
     cfg.ted_hold_step = image[RegTedHold][31:16];
+    cfg.ted_gear_kp_acq = image[RegTedGear][4:0];
+    cfg.ted_gear_ki_acq = image[RegTedGear][12:8];
+    cfg.ted_gear_step = image[RegTedGear][31:16];
+    cfg.align.enable = image[RegAlignCtrl][0];
+    cfg.align.dwell = image[RegAlignCtrl][7:4];
+    cfg.align.minus = image[RegAlignCtrl][11:8];
+    cfg.align.level = image[RegAlignCtrl][15:12];
+    cfg.align.plus = image[RegAlignCtrl][20:16];
+    cfg.align.settle = image[RegAlignCtrl][31:24];
     return cfg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -297,13 +325,49 @@ module lor_csr
   assign access = psel_i & penable_i;
   assign complete = access & pready_o;
 
-  // Address decode and read mux
+  // Read-only words, in the order of their selects
+  localparam int unsigned RoId = 0;
+  localparam int unsigned RoStatus = 1;
+  localparam int unsigned RoIrqStatus = 2;
+  localparam int unsigned RoPga = 3;
+  localparam int unsigned RoPhase = 4;
+  localparam int unsigned RoAlign = 5;
+  localparam int unsigned RoRestarts = 6;
+  localparam int unsigned RoDiagTap = 7;
+  localparam int unsigned RoDiagAmplitude = 8;
+  localparam int unsigned RoDiagDistance = 9;
+  localparam int unsigned RoMse = 10;
+  localparam int unsigned RoCount = RoMse + NumPairs;
+  localparam int unsigned RoGain = RoCount + NumPairs;
+  localparam int unsigned RoSnr = RoGain + NumPairs;
+  localparam int unsigned NumRoWords = RoSnr + NumPairs;
+
+  function automatic logic [WordAddrW-1:0] ro_word(int unsigned index);
+    if (index >= RoSnr) return WordSnr + WordAddrW'(index - RoSnr);
+    if (index >= RoGain) return WordGain + WordAddrW'(index - RoGain);
+    if (index >= RoCount) return WordCount + WordAddrW'(index - RoCount);
+    if (index >= RoMse) return WordMse + WordAddrW'(index - RoMse);
+    unique case (index)
+      RoId: return WordId;
+      RoStatus: return WordStatus;
+      RoIrqStatus: return WordIrqStatus;
+      RoPga: return WordPga;
+      RoPhase: return WordPhase;
+      RoAlign: return WordAlign;
+      RoRestarts: return WordRestarts;
+      RoDiagTap: return WordDiagTap;
+      RoDiagAmplitude: return WordDiagAmplitude;
+      default: return WordDiagDistance;
+    endcase
+  endfunction
+
+  // Address decode
   logic [WordAddrW-1:0] word_addr;
   logic [NumRwRegs-1:0] rw_hit;
+  logic [NumRoWords-1:0] ro_hit;
   logic irq_status_hit;
   logic mapped;
   logic addr_error;
-  logic [DataW-1:0] read_data;
   rw_image_t regs_q;
   logic [IrqW-1:0] irq_status_q;
 
@@ -314,86 +378,79 @@ module lor_csr
     for (int i = 0; i < NumRwRegs; i++) begin
       rw_hit[i] = (word_addr == rw_word(rw_reg_e'(i)));
     end
+    for (int i = 0; i < NumRoWords; i++) begin
+      ro_hit[i] = (word_addr == ro_word(i));
+    end
   end
 
+  assign mapped = (|rw_hit) | (|ro_hit);
+
+  // The word selects of the read mux are registered in every cycle. PADDR is
+  // stable from the setup cycle to the end of the access, so the select of
+  // an access cycle is that of its own address, and the read data path
+  // starts at a flop instead of at PADDR. The selects have no reset, so they
+  // follow a transfer that begins while lor_csr is in reset.
+  logic [ NumRwRegs-1:0] rw_select_q;
+  logic [NumRoWords-1:0] ro_select_q;
+
+  always_ff @(posedge clk_i) begin
+    rw_select_q <= rw_hit;
+    ro_select_q <= ro_hit;
+  end
+
+  // Read-only word contents
+  logic [NumRoWords-1:0][DataW-1:0] ro_data;
+
   always_comb begin
-    mapped = |rw_hit;
-    read_data = '0;
+    ro_data = '0;
+    ro_data[RoId] = IdValue;
 
-    for (int i = 0; i < NumRwRegs; i++) begin
-      if (rw_hit[i]) read_data = regs_q[i];
-    end
+    ro_data[RoStatus][3:0] = dp_csr_status_i.seq_state;
+    ro_data[RoStatus][StatusExportReady] = dp_csr_status_i.export_ready;
+    ro_data[RoStatus][StatusDpReady] = dp_csr_ready_i;
+    ro_data[RoStatus][StatusDataMode] =
+        (dp_csr_status_i.seq_state inside {SeqData, SeqQuiet, SeqRefresh});
+    ro_data[RoStatus][StatusPhaseAcquired] = dp_csr_status_i.phase_acquired;
+    ro_data[RoStatus][StatusDiagBusy] = dp_csr_status_i.diag_busy;
+    ro_data[RoStatus][StatusLineBlock] = dp_csr_status_i.line_block;
+    ro_data[RoStatus][StatusFreqLocked] = dp_csr_status_i.freq_locked;
+    ro_data[RoStatus][StatusAlignDone] = dp_csr_status_i.align_done;
+    ro_data[RoStatus][StatusMseAlarm+:NumPairs] = dp_csr_status_i.mse_alarm;
 
-    if (word_addr == WordId) begin
-      mapped = 1'b1;
-      read_data = IdValue;
-    end
-
-    if (word_addr == WordStatus) begin
-      mapped = 1'b1;
-      read_data[3:0] = dp_csr_status_i.seq_state;
-      read_data[StatusExportReady] = dp_csr_status_i.export_ready;
-      read_data[StatusDpReady] = dp_csr_ready_i;
-      read_data[StatusDataMode] = (dp_csr_status_i.seq_state inside {SeqData, SeqQuiet, SeqRefresh});
-      read_data[StatusPhaseAcquired] = dp_csr_status_i.phase_acquired;
-      read_data[StatusDiagBusy] = dp_csr_status_i.diag_busy;
-      read_data[StatusMseAlarm+:NumPairs] = dp_csr_status_i.mse_alarm;
-    end
-
-    if (irq_status_hit) begin
-      mapped = 1'b1;
-      read_data[IrqW-1:0] = irq_status_q;
-    end
-
-    if (word_addr == WordPga) begin
-      mapped = 1'b1;
-      for (int p = 0; p < NumPairs; p++) begin
-        read_data[8*p+:PgaW] = dp_csr_status_i.pga[p];
-      end
-    end
-
-    if (word_addr == WordPhase) begin
-      mapped = 1'b1;
-      read_data[PhaseCodeW-1:0] = dp_csr_status_i.phase_code;
-    end
-
-    if (word_addr == WordRestarts) begin
-      mapped = 1'b1;
-      read_data = {dp_csr_status_i.retrain_count, dp_csr_status_i.restart_count};
-    end
-
-    if (word_addr == WordDiagTap) begin
-      mapped = 1'b1;
-      read_data[7:0] = dp_csr_status_i.diag_tap;
-    end
-
-    if (word_addr == WordDiagAmplitude) begin
-      mapped = 1'b1;
-      read_data = DataW'(signed'(dp_csr_status_i.diag_amplitude));
-    end
-
-    if (word_addr == WordDiagDistance) begin
-      mapped = 1'b1;
-      read_data[DiagDistW-1:0] = dp_csr_status_i.diag_distance;
-    end
+    ro_data[RoIrqStatus][IrqW-1:0] = irq_status_q;
 
     for (int p = 0; p < NumPairs; p++) begin
-      if (word_addr == WordMse + WordAddrW'(p)) begin
-        mapped = 1'b1;
-        read_data = dp_csr_status_i.mse[p];
-      end
-      if (word_addr == WordCount + WordAddrW'(p)) begin
-        mapped = 1'b1;
-        read_data = {dp_csr_status_i.impulse_count[p], dp_csr_status_i.clip_count[p]};
-      end
-      if (word_addr == WordGain + WordAddrW'(p)) begin
-        mapped = 1'b1;
-        read_data[GainW-1:0] = dp_csr_status_i.gain[p];
-      end
-      if (word_addr == WordSnr + WordAddrW'(p)) begin
-        mapped = 1'b1;
-        read_data[SnrW-1:0] = dp_csr_status_i.snr[p];
-      end
+      ro_data[RoPga][8*p+:PgaW] = dp_csr_status_i.pga[p];
+    end
+
+    ro_data[RoPhase][PhaseCodeW-1:0] = dp_csr_status_i.phase_code;
+    ro_data[RoPhase][PhaseLineOffset+:LineOffW] = dp_csr_status_i.line_offset;
+    ro_data[RoPhase][PhaseGear+:TedGearW] = dp_csr_status_i.gear;
+
+    ro_data[RoAlign][NumPairs*AlignW-1:0] = dp_csr_status_i.align;
+    ro_data[RoRestarts] = {dp_csr_status_i.retrain_count, dp_csr_status_i.restart_count};
+    ro_data[RoDiagTap][7:0] = dp_csr_status_i.diag_tap;
+    ro_data[RoDiagAmplitude] = DataW'(signed'(dp_csr_status_i.diag_amplitude));
+    ro_data[RoDiagDistance][DiagDistW-1:0] = dp_csr_status_i.diag_distance;
+
+    for (int p = 0; p < NumPairs; p++) begin
+      ro_data[RoMse+p] = dp_csr_status_i.mse[p];
+      ro_data[RoCount+p] = {dp_csr_status_i.impulse_count[p], dp_csr_status_i.clip_count[p]};
+      ro_data[RoGain+p][GainW-1:0] = dp_csr_status_i.gain[p];
+      ro_data[RoSnr+p][SnrW-1:0] = dp_csr_status_i.snr[p];
+    end
+  end
+
+  // Read mux, an AND-OR over one-hot selects
+  logic [DataW-1:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    for (int i = 0; i < NumRwRegs; i++) begin
+      read_data |= regs_q[i] & {DataW{rw_select_q[i]}};
+    end
+    for (int i = 0; i < NumRoWords; i++) begin
+      read_data |= ro_data[i] & {DataW{ro_select_q[i]}};
     end
   end
 

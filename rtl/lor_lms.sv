@@ -23,6 +23,8 @@ module lor_lms
     // Only the valid bit is used
     /* verilator lint_off UNUSEDSIGNAL */
     input realign_t ted_lms_realign_i,
+    // Only the block is used
+    input align_move_t align_lms_move_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][GainW-1:0] rxf_lms_gain_i,
     // Ages below the first regressor age are not read
@@ -105,12 +107,12 @@ module lor_lms
   // Realignment
   // The cancellers shift at the edge that ends window C + 3, so no write-back
   // may land in windows C + 3 and C + 4. Qualify is already low there, and
-  // window writes read in C + 2 and C + 3 wait a round.
+  // canceller writes read in C + 2 and C + 3 wait a round.
   localparam int unsigned ShiftLast = RealignShiftDelay - 1;
   localparam int unsigned HoldFirst = RealignShiftDelay - RealignBlockBefore;
 
   logic [ShiftLast:1] realign_q;
-  logic realign_hold_write;
+  logic window_hold_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +122,30 @@ module lor_lms
     end
   end
 
-  assign realign_hold_write = |realign_q[ShiftLast:HoldFirst];
+  assign window_hold_line = |realign_q[ShiftLast:HoldFirst];
+
+  // Alignment moves
+  // The FFE and DFE writes of a pair wait a round in windows T_d + 1 and
+  // T_d + 2 of its move, which are the first two windows of its block. Blocks
+  // of one pair are at least a window apart, so the rise marks every move.
+  logic [NumPairs-1:0] move_block_q;
+  logic [NumPairs-1:0] move_rise;
+  logic [NumPairs-1:0] move_rise_q;
+  logic [NumPairs-1:0] window_hold_pair;
+
+  assign move_rise = align_lms_move_i.block & ~move_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_block_q <= '0;
+      move_rise_q  <= '0;
+    end else if (tb_i.run && tb_i.win_edge) begin
+      move_block_q <= align_lms_move_i.block;
+      move_rise_q  <= move_rise;
+    end
+  end
+
+  assign window_hold_pair = move_rise | move_rise_q;
 
   // Restart clear
   // The first round that starts after window W + 3 of the restart writes 0 to
@@ -169,7 +194,8 @@ module lor_lms
       .rst_ni(rst_ni),
       .run_i(tb_i.run),
       .round_pos_i(round_pos),
-      .hold_write_i(realign_hold_write),
+      .hold_line_i(window_hold_line),
+      .hold_pair_i(window_hold_pair),
       .cfg_i(cfg_i),
       .csr_lms_coef_req_i(csr_lms_coef_req_i),
       .lms_csr_coef_rsp_o(lms_csr_coef_rsp_o),

@@ -3,7 +3,9 @@
 // A request from lor_csr is registered, decoded to the engine lane and round
 // cycle of its tap, and then waits for that tap's own update slot. A read
 // takes the word the lane registered in that slot, and a write replaces the
-// lane's write-back of the slot, so software and the engine never race.
+// lane's write-back of the slot, so software and the engine never race. A
+// write waits one more round when its slot lies next to a line move (canceller
+// taps) or an alignment move of its own pair (FFE and DFE taps).
 module lor_lms_window
   import lor_pkg::*;
   import lor_lms_slot_pkg::*;
@@ -13,7 +15,8 @@ module lor_lms_window
 
     input logic run_i,
     input logic [RoundW-1:0] round_pos_i,
-    input logic hold_write_i,
+    input logic hold_line_i,
+    input logic [NumPairs-1:0] hold_pair_i,
     // Only the reference pair and the pair map are used
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg_i,
@@ -136,6 +139,8 @@ module lor_lms_window
   logic [LaneW-1:0] decode_lane;
   logic [RoundW-1:0] decode_round;
   logic [CoefW-1:0] decode_coef;
+  logic decode_canceller;
+  logic [PairIdxW-1:0] decode_pair;
   logic decode_err;
 
   assign index = raw_q.index;
@@ -150,10 +155,12 @@ module lor_lms_window
   assign dfe_pair = pair_map_q[dfe_offset[DfeBlockW+:PairIdxW]];
 
   always_comb begin
-    decode_lane  = '0;
+    decode_lane = '0;
     decode_round = '0;
-    decode_coef  = '0;
-    decode_err   = 1'b1;
+    decode_coef = '0;
+    decode_canceller = 1'b1;
+    decode_pair = '0;
+    decode_err = 1'b1;
     if (index < NextBase) begin
       decode_err = 32'(echo_tap) >= EcTaps;
       decode_lane = LaneW'(LmsLanesPerPair * echo_pair + Place[echo_tap].lane);
@@ -171,11 +178,15 @@ module lor_lms_window
       decode_lane = LaneW'(LmsLanesPerPair * ffe_pair + FfePlace[ffe_tap].lane);
       decode_round = FfePlace[ffe_tap].round;
       decode_coef = sign_extend(raw_q.wdata, FfeRegW);
+      decode_canceller = 1'b0;
+      decode_pair = ffe_pair;
     end else if (index < DfeEnd) begin
-      decode_err   = 32'(dfe_tap) >= DfeTaps;
-      decode_lane  = LaneW'(LmsMulLanes + DfeLanesPerPair * dfe_pair + Place[dfe_tap].lane);
+      decode_err = 32'(dfe_tap) >= DfeTaps;
+      decode_lane = LaneW'(LmsMulLanes + DfeLanesPerPair * dfe_pair + Place[dfe_tap].lane);
       decode_round = Place[dfe_tap].round;
-      decode_coef  = sign_extend(raw_q.wdata, DfeRegW);
+      decode_coef = sign_extend(raw_q.wdata, DfeRegW);
+      decode_canceller = 1'b0;
+      decode_pair = dfe_pair;
     end
   end
 
@@ -185,6 +196,8 @@ module lor_lms_window
   logic [LaneW-1:0] lane_q;
   logic [RoundW-1:0] round_q;
   logic [CoefW-1:0] write_coef_q;
+  logic canceller_q;
+  logic [PairIdxW-1:0] pair_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,22 +213,26 @@ module lor_lms_window
       lane_q <= '0;
       round_q <= '0;
       write_coef_q <= '0;
+      canceller_q <= 1'b0;
+      pair_q <= '0;
     end else if (raw_valid_q) begin
       write_q <= raw_q.write;
       lane_q <= decode_lane;
       round_q <= decode_round;
       write_coef_q <= decode_coef;
+      canceller_q <= decode_canceller;
+      pair_q <= decode_pair;
     end
   end
 
   // Lane select and wait for the slot
   logic [LmsLanes-1:0] lane_select_q;
   logic pending_q;
+  logic hold;
   logic match;
 
-  // A write waits for the next round while its write-back would land next to a
-  // canceller shift
-  assign match = pending_q & run_i & (round_pos_i == round_q) & ~(write_q & hold_write_i);
+  assign hold  = write_q & (canceller_q ? hold_line_i : hold_pair_i[pair_q]);
+  assign match = pending_q & run_i & (round_pos_i == round_q) & ~hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,7 +6,8 @@
 // the window edge, so no stage carries more than a 21-bit add. The MSE status
 // is a decode of the held sum, and the SNR follows it one window later through
 // a leading-one detector and two log tables. Errors held while a realignment
-// blocks the qualify are left out of both the sum and the impulse count.
+// or the pair's own alignment move blocks the qualify are left out of both the
+// sum and the impulse count.
 module lor_mon
   import lor_pkg::*;
   import lor_mon_log_pkg::*;
@@ -21,7 +22,9 @@ module lor_mon
     input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic slc_mon_realign_block_i,
+    input logic [NumPairs-1:0] slc_mon_align_block_i,
     input logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] ec_mon_coef_i,
+    input logic signed [LineOffW-1:0] afe_mon_line_offset_i,
     output logic [NumPairs-1:0][31:0] mon_csr_mse_o,
     output logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o,
     output logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_o,
@@ -57,7 +60,8 @@ module lor_mon
     logic [MseAccW-1:0] acc_q;
 
     assign err = slc_mon_out_s9_i[p].err;
-    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & ~slc_mon_realign_block_i;
+    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & ~slc_mon_realign_block_i &
+        ~slc_mon_align_block_i[p];
 
     // Squared error and leak term
     logic [SumW-1:0] square_sum;
@@ -254,6 +258,7 @@ module lor_mon
       .tb_i(tb_i),
       .cfg_i(cfg_i),
       .ec_mon_coef_i(ec_mon_coef_i),
+      .afe_mon_line_offset_i(afe_mon_line_offset_i),
       .mon_csr_diag_busy_o(mon_csr_diag_busy_o),
       .mon_csr_diag_tap_o(mon_csr_diag_tap_o),
       .mon_csr_diag_amplitude_o(mon_csr_diag_amplitude_o),

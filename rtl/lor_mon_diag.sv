@@ -3,8 +3,10 @@
 // A search streams one echo register per cycle from the LMS update port of the
 // selected pair, one LMS lane per round, so every tap passes exactly once in
 // ascending order. Head and tail taps are brought to the head-tap LSB, and one
-// comparator keeps the tap of largest magnitude. The results and the distance
-// product load at the window edge after the last compare.
+// comparator keeps the tap of largest magnitude. The distance counts from the
+// nominal tap 0, so every tap also carries its index plus the line offset of
+// the start window. The results and the distance product load at the window
+// edge after the last compare.
 module lor_mon_diag
   import lor_pkg::*;
 (
@@ -16,6 +18,7 @@ module lor_mon_diag
     input csr_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic [NumPairs-1:0][EcLmsLanes-1:0][CoefW-1:0] ec_mon_coef_i,
+    input logic signed [LineOffW-1:0] afe_mon_line_offset_i,
     output logic mon_csr_diag_busy_o,
     output logic [7:0] mon_csr_diag_tap_o,
     output logic [DiagAmpW-1:0] mon_csr_diag_amplitude_o,
@@ -24,6 +27,8 @@ module lor_mon_diag
 );
 
   localparam int unsigned TapW = 8;
+  // Tap plus line offset, 0 to 255 + LineOffsetMax once negative values are cut
+  localparam int unsigned DistTapW = TapW + 1;
   localparam int unsigned LaneW = $clog2(EcLmsLanes);
   localparam int unsigned LengthW = 16;
   localparam int unsigned RoundCycles = SlotsPerSym * SymsPerRound;
@@ -43,6 +48,7 @@ module lor_mon_diag
   logic [PairIdxW-1:0] pair_q;
   logic [TapW-1:0] first_tap_q;
   logic [LengthW-1:0] tap_length_q;
+  logic signed [LineOffW-1:0] line_offset_q;
   logic start;
   logic last_lane;
   logic scan_begin;
@@ -73,11 +79,13 @@ module lor_mon_diag
       pair_q <= '0;
       first_tap_q <= '0;
       tap_length_q <= '0;
+      line_offset_q <= '0;
     end else begin
       if (start) begin
         busy_q <= 1'b1;
         first_tap_q <= cfg_i.diag_first_tap;
         tap_length_q <= cfg_i.diag_tap_length;
+        line_offset_q <= afe_mon_line_offset_i;
       end else if (window_load && finish_q) begin
         busy_q <= 1'b0;
       end
@@ -146,6 +154,14 @@ module lor_mon_diag
     end
   end
 
+  // Tap plus line offset, cut at 0
+  function automatic logic [DistTapW-1:0] distance_tap(logic [TapW-1:0] index,
+                                                       logic signed [LineOffW-1:0] offset);
+    logic signed [DistTapW:0] sum;
+    sum = $signed({2'b00, index}) + (DistTapW + 1)'(offset);
+    return sum[DistTapW] ? '0 : sum[DistTapW-1:0];
+  endfunction
+
   // Stage 2: amplitude on the head-tap scale. A tail register is sign-extended
   // from its stated 12 bits, so its low 16 stated bits with two zeros appended
   // are the stated value times 4.
@@ -154,6 +170,7 @@ module lor_mon_diag
   logic signed [DiagAmpW-1:0] amplitude_s2_q;
   logic [DiagAmpW-1:0] magnitude_s2_q;
   logic [TapW-1:0] tap_s2_q;
+  logic [DistTapW-1:0] dist_tap_s2_q;
   logic valid_s2_q;
 
   always_comb begin
@@ -171,11 +188,13 @@ module lor_mon_diag
       amplitude_s2_q <= '0;
       magnitude_s2_q <= '0;
       tap_s2_q <= '0;
+      dist_tap_s2_q <= '0;
       valid_s2_q <= 1'b0;
     end else begin
       amplitude_s2_q <= amplitude;
       magnitude_s2_q <= magnitude;
       tap_s2_q <= tap_s1_q;
+      dist_tap_s2_q <= distance_tap(tap_s1_q, line_offset_q);
       valid_s2_q <= valid_s1_q;
     end
   end
@@ -184,20 +203,24 @@ module lor_mon_diag
   logic signed [DiagAmpW-1:0] best_amplitude_q;
   logic [DiagAmpW-1:0] best_magnitude_q;
   logic [TapW-1:0] best_tap_q;
+  logic [DistTapW-1:0] best_dist_tap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       best_amplitude_q <= '0;
       best_magnitude_q <= '0;
       best_tap_q <= '0;
+      best_dist_tap_q <= '0;
     end else if (start) begin
       best_amplitude_q <= '0;
       best_magnitude_q <= '0;
       best_tap_q <= cfg_i.diag_first_tap;
+      best_dist_tap_q <= distance_tap(cfg_i.diag_first_tap, afe_mon_line_offset_i);
     end else if (valid_s2_q && magnitude_s2_q > best_magnitude_q) begin
       best_amplitude_q <= amplitude_s2_q;
       best_magnitude_q <= magnitude_s2_q;
       best_tap_q <= tap_s2_q;
+      best_dist_tap_q <= dist_tap_s2_q;
     end
   end
 
@@ -215,7 +238,9 @@ module lor_mon_diag
     end else if (window_load && finish_q) begin
       result_tap_q <= best_tap_q;
       result_amplitude_q <= best_amplitude_q;
-      result_distance_q <= DiagDistW'(best_tap_q) * DiagDistW'(tap_length_q);
+      // The product can exceed 24 bits only for FIRST_TAP above 253, and the
+      // register keeps its low 24 bits
+      result_distance_q <= DiagDistW'(DiagDistW'(best_dist_tap_q) * DiagDistW'(tap_length_q));
     end
   end
 

@@ -46,23 +46,23 @@ module lor_top
   logic csr_rst_soft_reset;
 
   lor_rst_sync u_csr_rst_sync (
-      .clk_i(clk),
+      .clk_i  (clk),
       .arst_ni(rst_n),
-      .srst_i(1'b0),
-      .rst_no(csr_rst_n)
+      .srst_i (1'b0),
+      .rst_no (csr_rst_n)
   );
 
   lor_rst_sync u_dp_rst_sync (
-      .clk_i(clk),
+      .clk_i  (clk),
       .arst_ni(rst_n),
-      .srst_i(csr_rst_soft_reset),
-      .rst_no(dp_rst_n)
+      .srst_i (csr_rst_soft_reset),
+      .rst_no (dp_rst_n)
   );
 
   logic dp_csr_ready_q;
 
   lor_rst_done u_dp_rst_done (
-      .clk_i(clk),
+      .clk_i (clk),
       .rst_ni(dp_rst_n),
       .done_o(dp_csr_ready_q)
   );
@@ -100,6 +100,17 @@ module lor_top
   logic [PhaseCodeW-1:0] ted_afe_phase_q;
   realign_t ted_all_realign_q;
   logic ted_csr_phase_acquired_q;
+  logic ted_seq_line_block;
+  logic ted_csr_line_block_q;
+  logic ted_csr_freq_locked_q;
+  logic [TedGearW-1:0] ted_csr_gear_q;
+  irq_events_t ted_csr_irq;
+  logic signed [LineOffW-1:0] ted_afe_line_target;
+  logic signed [LineOffW-1:0] afe_all_line_offset;
+  align_status_t align_all_status;
+  align_move_t align_all_move;
+  logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre;
+  logic [NumPairs-1:0] slc_mon_align_block;
   logic mon_csr_diag_busy_q;
   logic [NumPairs-1:0][PgaW-1:0] rxf_afe_pga_q;
   logic [NumPairs-1:0][31:0] mon_csr_mse_q;
@@ -131,10 +142,13 @@ module lor_top
       .pcs_lpi_i(pcs_lpi_i),
       .pcs_data_start_i(pcs_data_start_i),
       .ted_afe_realign_i(ted_all_realign_q),
+      .ted_afe_line_target_i(ted_afe_line_target),
+      .align_all_status_i(align_all_status),
       .cfg_i(csr_all_cfg_q),
       .afe_all_tb_o(afe_all_tb),
       .afe_rxf_adc_s0_o(afe_rxf_adc_s0),
       .afe_all_txline_s0_o(afe_all_txline_s0),
+      .afe_all_line_offset_o(afe_all_line_offset),
       .afe_seq_lpi_s0_o(afe_seq_lpi_s0),
       .afe_seq_data_start_s0_o(afe_seq_data_start_s0),
       .slc_afe_out_s9_i(slc_all_out_s9),
@@ -150,7 +164,6 @@ module lor_top
       .rst_ni(dp_rst_n),
       .tb_i(afe_all_tb),
       .afe_ec_txline_s0_i(afe_all_txline_s0),
-      .ted_ec_realign_i(ted_all_realign_q),
       .ec_rxf_est_s4_o(ec_rxf_est_s4),
       .ec_lms_coef_o(ec_lms_coef),
       .lms_ec_coef_i(lms_ec_coef),
@@ -163,7 +176,6 @@ module lor_top
       .rst_ni(dp_rst_n),
       .tb_i(afe_all_tb),
       .afe_nx_txline_s0_i(afe_all_txline_s0),
-      .ted_nx_realign_i(ted_all_realign_q),
       .nx_rxf_est_s4_o(nx_rxf_est_s4),
       .nx_lms_coef_o(nx_lms_coef),
       .lms_nx_coef_i(lms_nx_coef),
@@ -199,12 +211,14 @@ module lor_top
       .tb_i(afe_all_tb),
       .cfg_i(csr_all_cfg_q),
       .ted_ffe_realign_i(ted_all_realign_q),
+      .align_ffe_move_i(align_all_move),
       .rxf_ffe_x_s6_i(rxf_ffe_x_s6),
       .ffe_all_soft_s8_o(ffe_all_soft_s8),
       .ffe_lms_xline_s6_o(ffe_lms_xline_s6),
       .ffe_lms_coef_o(ffe_lms_coef),
       .lms_ffe_coef_i(lms_ffe_coef),
-      .lms_ffe_wen_i(lms_ffe_wen)
+      .lms_ffe_wen_i(lms_ffe_wen),
+      .ffe_align_pre_o(ffe_align_pre)
   );
 
   // Slicers and DFE
@@ -216,11 +230,14 @@ module lor_top
       .seq_slc_state_i(seq_all_state_q),
       .seq_slc_loop_i(seq_all_loop_q),
       .ted_slc_realign_i(ted_all_realign_q),
+      .align_slc_move_i(align_all_move),
+      .align_slc_status_i(align_all_status),
       .ffe_slc_soft_s8_i(ffe_all_soft_s8),
       .rxf_slc_clip_block_i(rxf_slc_clip_block_q),
       .slc_all_out_s9_o(slc_all_out_s9),
       .slc_all_qualify_o(slc_all_qualify),
       .slc_mon_realign_block_o(slc_mon_realign_block),
+      .slc_mon_align_block_o(slc_mon_align_block),
       .slc_lms_dec_hist_s9_o(slc_lms_dec_hist_s9),
       .slc_lms_coef_o(slc_lms_coef),
       .lms_slc_coef_i(lms_slc_coef),
@@ -239,6 +256,7 @@ module lor_top
       .seq_lms_group_i(seq_lms_group_q),
       .seq_lms_restart_i(seq_all_restart_q),
       .ted_lms_realign_i(ted_all_realign_q),
+      .align_lms_move_i(align_all_move),
       .rxf_lms_gain_i(rxf_csr_gain_q),
       .afe_lms_txline_s0_i(afe_all_txline_s0),
       .ffe_lms_xline_s6_i(ffe_lms_xline_s6),
@@ -276,7 +294,30 @@ module lor_top
       .slc_ted_qualify_i(slc_all_qualify),
       .ted_afe_phase_o(ted_afe_phase_q),
       .ted_all_realign_o(ted_all_realign_q),
+      .ted_afe_line_target_o(ted_afe_line_target),
+      .ted_seq_line_block_o(ted_seq_line_block),
+      .ted_csr_line_block_o(ted_csr_line_block_q),
+      .ted_csr_freq_locked_o(ted_csr_freq_locked_q),
+      .ted_csr_gear_o(ted_csr_gear_q),
+      .ted_csr_irq_o(ted_csr_irq),
       .ted_csr_phase_acquired_o(ted_csr_phase_acquired_q)
+  );
+
+  // Per-pair symbol alignment
+  lor_align u_align (
+      .clk_i(clk),
+      .rst_ni(dp_rst_n),
+      .tb_i(afe_all_tb),
+      .cfg_i(csr_all_cfg_q),
+      .seq_align_loop_i(seq_all_loop_q),
+      .seq_align_state_i(seq_all_state_q),
+      .seq_align_restart_i(seq_all_restart_q),
+      .ted_align_acquired_i(ted_csr_phase_acquired_q),
+      .ted_align_freq_locked_i(ted_csr_freq_locked_q),
+      .ffe_align_pre_i(ffe_align_pre),
+      .mon_align_mse_i(mon_csr_mse_q),
+      .align_all_status_o(align_all_status),
+      .align_all_move_o(align_all_move)
   );
 
   // Start-up sequencer
@@ -293,6 +334,7 @@ module lor_top
       .afe_seq_lpi_s0_i(afe_seq_lpi_s0),
       .afe_seq_data_start_s0_i(afe_seq_data_start_s0),
       .mon_seq_mse_i(mon_csr_mse_q),
+      .ted_seq_line_block_i(ted_seq_line_block),
       .seq_all_state_o(seq_all_state_q),
       .seq_lms_group_o(seq_lms_group_q),
       .seq_all_loop_o(seq_all_loop_q),
@@ -320,7 +362,9 @@ module lor_top
       .seq_mon_loop_i(seq_all_loop_q),
       .slc_mon_out_s9_i(slc_all_out_s9),
       .slc_mon_realign_block_i(slc_mon_realign_block),
+      .slc_mon_align_block_i(slc_mon_align_block),
       .ec_mon_coef_i(ec_lms_coef),
+      .afe_mon_line_offset_i(afe_all_line_offset),
       .mon_csr_mse_o(mon_csr_mse_q),
       .mon_csr_impulse_count_o(mon_csr_impulse_count_q),
       .mon_csr_snr_o(mon_csr_snr_q),
@@ -334,7 +378,7 @@ module lor_top
   // Interrupt events, the clip event goes to lor_csr on its own
   irq_events_t dp_csr_irq_events;
 
-  assign dp_csr_irq_events = seq_csr_irq | mon_csr_irq;
+  assign dp_csr_irq_events = seq_csr_irq | mon_csr_irq | ted_csr_irq;
 
   // Status to the registers
   always_comb begin
@@ -356,6 +400,12 @@ module lor_top
     dp_csr_status.diag_tap = mon_csr_diag_tap_q;
     dp_csr_status.diag_amplitude = mon_csr_diag_amplitude_q;
     dp_csr_status.diag_distance = mon_csr_diag_distance_q;
+    dp_csr_status.line_block = ted_csr_line_block_q;
+    dp_csr_status.freq_locked = ted_csr_freq_locked_q;
+    dp_csr_status.line_offset = afe_all_line_offset;
+    dp_csr_status.gear = ted_csr_gear_q;
+    dp_csr_status.align_done = align_all_status.done;
+    dp_csr_status.align = align_all_status.pair;
   end
 
   // APB4 registers

@@ -48,6 +48,9 @@
 #define LOR_DIAG_TAP_OFFSET           0x0100u
 #define LOR_DIAG_AMPLITUDE_OFFSET     0x0104u
 #define LOR_DIAG_DISTANCE_OFFSET      0x0108u
+#define LOR_ALIGN_OFFSET              0x010Cu
+#define LOR_ALIGN_CTRL_OFFSET         0x0110u
+#define LOR_TED_GEAR_OFFSET           0x0114u
 #define LOR_COEF_WINDOW_OFFSET        0x8000u
 #define LOR_COEF_WINDOW_END           0xFFFCu
 
@@ -72,7 +75,7 @@
 #define LOR_GROUP_FFE_RESET           0x03000C09u
 #define LOR_GROUP_DFE_RESET           0x03000100u
 #define LOR_LOOP_START_RESET          0x00030303u
-#define LOR_LOOP_GAIN_RESET           0x0C03060Au
+#define LOR_LOOP_GAIN_RESET           0x0A03060Au
 #define LOR_GAIN_INIT_RESET           128u
 #define LOR_AGC_RESET                 0x01000200u
 #define LOR_IMPULSE_RESET             0x00000010u
@@ -87,10 +90,10 @@
 #define LOR_TED_CTRL_RESET            0x00024008u
 #define LOR_TED_ACQUIRE_RESET         0x00001000u
 #define LOR_MSE_THRESH_ECHO_RESET     0x00000000u
-#define LOR_MSE_THRESH_FFE_RESET      0x00000000u
-#define LOR_MSE_THRESH_NEXT_RESET     0x00000000u
-#define LOR_MSE_THRESH_DFE_RESET      0x00000000u
-#define LOR_MSE_THRESH_DATA_RESET     0x00000000u
+#define LOR_MSE_THRESH_FFE_RESET      0x00000032u
+#define LOR_MSE_THRESH_NEXT_RESET     0x00000008u
+#define LOR_MSE_THRESH_DFE_RESET      0x00000008u
+#define LOR_MSE_THRESH_DATA_RESET     0x00000400u
 #define LOR_ALARM_CTRL_RESET          0x00000000u
 #define LOR_ALARM_THRESH_RESET        0x00000000u
 #define LOR_DIAG_CTRL_RESET           0x00000000u
@@ -100,6 +103,9 @@
 #define LOR_DIAG_TAP_RESET            0x00000000u
 #define LOR_DIAG_AMPLITUDE_RESET      0x00000000u
 #define LOR_DIAG_DISTANCE_RESET       0x00000000u
+#define LOR_ALIGN_RESET               0x00000000u
+#define LOR_ALIGN_CTRL_RESET          0x1014A680u
+#define LOR_TED_GEAR_RESET            0x00000000u
 
 /* CTRL */
 #define LOR_CTRL_START_SHIFT          0u
@@ -124,6 +130,12 @@
 #define LOR_STATUS_PHASE_ACQUIRED_MASK 0x00000080u
 #define LOR_STATUS_DIAG_BUSY_SHIFT    8u
 #define LOR_STATUS_DIAG_BUSY_MASK     0x00000100u
+#define LOR_STATUS_LINE_BLOCK_SHIFT   9u
+#define LOR_STATUS_LINE_BLOCK_MASK    0x00000200u
+#define LOR_STATUS_FREQ_LOCKED_SHIFT  10u
+#define LOR_STATUS_FREQ_LOCKED_MASK   0x00000400u
+#define LOR_STATUS_ALIGN_DONE_SHIFT   11u
+#define LOR_STATUS_ALIGN_DONE_MASK    0x00000800u
 #define LOR_STATUS_MSE_ALARM_SHIFT(p) (12u + (unsigned)(p))
 #define LOR_STATUS_MSE_ALARM_MASK(p)  (0x1u << LOR_STATUS_MSE_ALARM_SHIFT(p))
 
@@ -158,6 +170,8 @@
 #define LOR_IRQ_IMPULSE_MASK          0x00000080u
 #define LOR_IRQ_DIAG_DONE_SHIFT       8u
 #define LOR_IRQ_DIAG_DONE_MASK        0x00000100u
+#define LOR_IRQ_LINE_BLOCK_SHIFT      9u
+#define LOR_IRQ_LINE_BLOCK_MASK       0x00000200u
 
 /* DURATION_* */
 #define LOR_DURATION_WINDOWS_SHIFT    0u
@@ -234,9 +248,13 @@
 #define LOR_PGA_CODE_SHIFT(p)         (8u * (unsigned)(p))
 #define LOR_PGA_CODE_MASK(p)          (0x3Fu << LOR_PGA_CODE_SHIFT(p))
 
-/* PHASE */
+/* PHASE. LINE_OFFSET is a signed 3-bit field. */
 #define LOR_PHASE_CODE_SHIFT          0u
 #define LOR_PHASE_CODE_MASK           0x000003FFu
+#define LOR_PHASE_LINE_OFFSET_SHIFT   16u
+#define LOR_PHASE_LINE_OFFSET_MASK    0x00070000u
+#define LOR_PHASE_GEAR_SHIFT          24u
+#define LOR_PHASE_GEAR_MASK           0x0F000000u
 
 /* GAIN_p */
 #define LOR_GAIN_VALUE_SHIFT          0u
@@ -299,6 +317,32 @@
 #define LOR_DIAG_AMPLITUDE_VALUE_MASK 0x0003FFFFu
 #define LOR_DIAG_DISTANCE_VALUE_SHIFT 0u
 #define LOR_DIAG_DISTANCE_VALUE_MASK  0x00FFFFFFu
+
+/* ALIGN, one signed 2-bit field per physical pair */
+#define LOR_ALIGN_PAIR_SHIFT(p)       (2u * (unsigned)(p))
+#define LOR_ALIGN_PAIR_MASK(p)        (0x3u << LOR_ALIGN_PAIR_SHIFT(p))
+
+/* ALIGN_CTRL, levels in sixteenths of the FFE main tap */
+#define LOR_ALIGN_CTRL_ENABLE_SHIFT   0u
+#define LOR_ALIGN_CTRL_ENABLE_MASK    0x00000001u
+#define LOR_ALIGN_CTRL_DWELL_SHIFT    4u
+#define LOR_ALIGN_CTRL_DWELL_MASK     0x000000F0u
+#define LOR_ALIGN_CTRL_MINUS_SHIFT    8u
+#define LOR_ALIGN_CTRL_MINUS_MASK     0x00000F00u
+#define LOR_ALIGN_CTRL_LEVEL_SHIFT    12u
+#define LOR_ALIGN_CTRL_LEVEL_MASK     0x0000F000u
+#define LOR_ALIGN_CTRL_PLUS_SHIFT     16u
+#define LOR_ALIGN_CTRL_PLUS_MASK      0x001F0000u
+#define LOR_ALIGN_CTRL_SETTLE_SHIFT   24u
+#define LOR_ALIGN_CTRL_SETTLE_MASK    0xFF000000u
+
+/* TED_GEAR, STEP 0 runs at TED_KP and TED_KI at once */
+#define LOR_TED_GEAR_KP_ACQ_SHIFT     0u
+#define LOR_TED_GEAR_KP_ACQ_MASK      0x0000001Fu
+#define LOR_TED_GEAR_KI_ACQ_SHIFT     8u
+#define LOR_TED_GEAR_KI_ACQ_MASK      0x00001F00u
+#define LOR_TED_GEAR_STEP_SHIFT       16u
+#define LOR_TED_GEAR_STEP_MASK        0xFFFF0000u
 
 /* Coefficient window, full size. Words are sign-extended tap registers. */
 #define LOR_EC_TAPS                   224u

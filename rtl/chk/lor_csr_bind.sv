@@ -15,6 +15,7 @@ bind lor_csr lor_csr_chk u_lor_csr_chk (
     .irq_o(irq_o),
     .tb_i(tb_i),
     .dp_csr_ready_i(dp_csr_ready_i),
+    .dp_csr_status_i(dp_csr_status_i),
     .csr_all_cfg_o(csr_all_cfg_o),
     .csr_lms_coef_req_o(csr_lms_coef_req_o),
     .lms_csr_coef_rsp_i(lms_csr_coef_rsp_i),

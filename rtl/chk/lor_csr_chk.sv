@@ -19,6 +19,7 @@ module lor_csr_chk
     input logic irq_o,
     input timebase_t tb_i,
     input logic dp_csr_ready_i,
+    input csr_status_t dp_csr_status_i,
     input csr_cfg_t csr_all_cfg_o,
     input coef_req_t csr_lms_coef_req_o,
     input coef_rsp_t lms_csr_coef_rsp_i,
@@ -155,5 +156,28 @@ module lor_csr_chk
       (dp_csr_ready_i && !tb_i.win_edge) |=> $stable(
       csr_all_cfg_o
   ));
+
+  // Line range, gear and alignment read-back
+  logic status_read;
+
+  assign status_read = access && pready_o && !pwrite_i;
+
+  a_status_timing_bits :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (status_read && paddr_i[15:2] == 14'h0002) |->
+      prdata_o[11:9] == {dp_csr_status_i.align_done, dp_csr_status_i.freq_locked,
+                         dp_csr_status_i.line_block});
+
+  a_phase_fields :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (status_read && paddr_i[15:2] == 14'h0029) |->
+      (prdata_o[18:16] == dp_csr_status_i.line_offset &&
+      prdata_o[27:24] == dp_csr_status_i.gear && prdata_o[15:10] == '0 &&
+      prdata_o[23:19] == '0 && prdata_o[31:28] == '0));
+
+  a_align_fields :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (status_read && paddr_i[15:2] == 14'h0043) |->
+      prdata_o == 32'(dp_csr_status_i.align));
 
 endmodule

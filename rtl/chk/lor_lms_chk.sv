@@ -423,18 +423,18 @@ module lor_lms_chk
   end
   // verilog_format: on
 
-  // No write-back of any kind lands in windows C + 3 and C + 4, next to the
-  // canceller shift at the edge that ends C + 3
+  // No canceller write-back lands in windows C + 3 and C + 4, next to the
+  // shift at the edge that ends C + 3. FFE and DFE window writes may.
   logic shift_near;
-  logic any_wen;
+  logic canceller_wen;
 
   assign shift_near = realign_q[RealignShiftDelay-1] || realign_q[RealignShiftDelay];
-  assign any_wen = (|lms_ec_wen_o) || (|lms_nx_wen_o) || (|lms_ffe_wen_o) || (|lms_slc_wen_o);
+  assign canceller_wen = (|lms_ec_wen_o) || (|lms_nx_wen_o);
 
   // verilog_format: off
   a_no_write_at_shift :
-  assert property (@(posedge clk_i) disable iff (in_reset) shift_near |-> !any_wen)
-  else $error("write-back next to a canceller shift");
+  assert property (@(posedge clk_i) disable iff (in_reset) shift_near |-> !canceller_wen)
+  else $error("canceller write-back next to a shift");
   // verilog_format: on
 `endif
 

@@ -5,6 +5,7 @@ bind lor_lms lor_lms_coef_chk u_lms_coef_chk (
     .tb_i(tb_i),
     .cfg_i(cfg_i),
     .ted_lms_realign_i(ted_lms_realign_i),
+    .align_lms_move_i(align_lms_move_i),
     .csr_lms_coef_req_i(csr_lms_coef_req_i),
     .lms_csr_coef_rsp_o(lms_csr_coef_rsp_o),
     .ec_lms_coef_i(ec_lms_coef_i),

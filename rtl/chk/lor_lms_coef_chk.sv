@@ -4,8 +4,9 @@
 // records the word its owner presents in the tap's first slot from the third
 // cycle of the request on, and then holds the response to that word and
 // cycle. A write must appear on the tap's own update port three cycles after
-// that slot, where a write skips the slots in windows C + 2 and C + 3 of a
-// realignment.
+// that slot. A canceller write skips its slot in windows C + 2 and C + 3 of a
+// realignment, and an FFE or DFE write in windows T_d + 1 and T_d + 2 of a
+// move of its own pair.
 module lor_lms_coef_chk
   import lor_pkg::*;
 (
@@ -16,6 +17,7 @@ module lor_lms_coef_chk
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     input realign_t ted_lms_realign_i,
+    input align_move_t align_lms_move_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input coef_req_t csr_lms_coef_req_i,
     input coef_rsp_t lms_csr_coef_rsp_o,
@@ -220,20 +222,38 @@ module lor_lms_coef_chk
 
   assign tap_round = place.round;
 
-  // Windows C + 2 and C + 3 of a realignment, in which writes wait a round
+  // Windows C + 2 and C + 3 of a realignment, and T_d + 1 and T_d + 2 of an
+  // alignment move, in which writes of the taps they concern wait a round
   logic [RealignShiftDelay-1:1] realign_q;
+  logic [NumPairs-1:0][1:0] move_window_q;
+  logic line_held;
+  logic [NumPairs-1:0] pair_held;
+  logic canceller;
   logic write_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       realign_q <= '0;
+      move_window_q <= '0;
     end else if (tb_i.run && tb_i.win_edge) begin
       realign_q <= (realign_q << 1) | (RealignShiftDelay - 1)'(ted_lms_realign_i.valid);
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        move_window_q[p] <= !align_lms_move_i.block[p] ? 2'd0 :
+            (move_window_q[p] == 2'd3) ? 2'd3 : move_window_q[p] + 2'd1;
+      end
     end
   end
 
-  assign write_held = write_q &&
-      (|realign_q[RealignShiftDelay-1:RealignShiftDelay-RealignBlockBefore]);
+  // The block of a move starts in T_d + 1
+  always_comb begin
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      pair_held[p] = align_lms_move_i.block[p] && move_window_q[p] < 2'd2;
+    end
+  end
+
+  assign line_held  = |realign_q[RealignShiftDelay-1:RealignShiftDelay-RealignBlockBefore];
+  assign canceller  = target_q.kind == KindEcho || target_q.kind == KindNext;
+  assign write_held = write_q && (canceller ? line_held : pair_held[target_q.owner[PairIdxW-1:0]]);
 
   logic [RoundW-1:0] round_pos;
   logic tap_turn;

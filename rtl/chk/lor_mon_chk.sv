@@ -11,6 +11,7 @@ module lor_mon_chk
     input loop_ctrl_t seq_mon_loop_i,
     input slicer_out_t [NumPairs-1:0] slc_mon_out_s9_i,
     input logic slc_mon_realign_block_i,
+    input logic [NumPairs-1:0] slc_mon_align_block_i,
     input logic [NumPairs-1:0][31:0] mon_csr_mse_o,
     input logic [NumPairs-1:0][ClipCountW-1:0] mon_csr_impulse_count_o,
     input logic [NumPairs-1:0][SnrW-1:0] mon_csr_snr_o,
@@ -67,7 +68,8 @@ module lor_mon_chk
     longint count_q;
     logic   update;
 
-    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & !slc_mon_realign_block_i;
+    assign update = seq_mon_loop_i.mse & slc_mon_out_s9_i[p].valid & !slc_mon_realign_block_i &
+        !slc_mon_align_block_i[p];
 
     always_comb begin
       err   = longint'($signed(slc_mon_out_s9_i[p].err));

@@ -8,6 +8,7 @@ module lor_mon_diag_chk
     input logic rst_ni,
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
+    input logic signed [LineOffW-1:0] afe_mon_line_offset_i,
     input logic mon_csr_diag_busy_o,
     input logic [7:0] mon_csr_diag_tap_o,
     input logic [DiagAmpW-1:0] mon_csr_diag_amplitude_o,
@@ -91,5 +92,29 @@ module lor_mon_diag_chk
   assert property (@(posedge clk_i) disable iff (checks_off)
       mon_csr_diag_done_o && int'(mon_csr_diag_tap_o) >= EcHeadTaps |->
       mon_csr_diag_amplitude_o[EcTailShift-1:0] == '0);
+
+  // Distance from the nominal tap 0, with the line offset and tap length of
+  // the start window
+  longint offset_q;
+  longint length_q;
+  longint distance_tap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= 0;
+      length_q <= 0;
+    end else if (window_load && cfg_i.diag_start && !mon_csr_diag_busy_o) begin
+      offset_q <= longint'(afe_mon_line_offset_i);
+      length_q <= longint'(cfg_i.diag_tap_length);
+    end
+  end
+
+  assign distance_tap = longint'(mon_csr_diag_tap_o) + offset_q;
+
+  a_distance :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      mon_csr_diag_done_o |->
+      longint'(mon_csr_diag_distance_o) ==
+      (((distance_tap < 0) ? 0 : distance_tap) * length_q) % (longint'(1) <<< DiagDistW));
 
 endmodule
