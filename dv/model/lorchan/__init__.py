@@ -58,8 +58,10 @@ transmit word ``T`` drawn first.
 
 ``ch.far_step(word, fraction)`` makes the partner's symbols arrive
 ``fraction`` UI later (earlier when negative) from ADC word ``word`` on, as
-after a jump of its transmit phase, in either role. A test uses it to drive
-the master-role loop across a symbol boundary.
+after a jump of its transmit phase, in either role.
+``ch.far_ramp(first, last, fraction)`` spreads such a delay evenly over ADC
+words ``first`` to ``last``, as a cable warming up would, so a master-role
+loop that cannot follow a step can still be led across a symbol boundary.
 
 Plant
 -----

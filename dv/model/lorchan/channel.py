@@ -180,15 +180,24 @@ class Channel:
     def far_step(self, word, fraction):
         """From ADC word `word` on the partner's symbols arrive `fraction` UI later
         (earlier when negative), as after a jump of its transmit phase."""
-        if word < self.next_word:
-            raise ValueError(f"phase step at word {word} lies before word {self.next_word}")
-        self._far_steps.append((word, float(fraction)))
+        self.far_ramp(word, word, fraction)
+
+    def far_ramp(self, first, last, fraction):
+        """The partner's symbols arrive later by `fraction` UI spread evenly over
+        ADC words `first` to `last`, and stay that much later afterwards."""
+        if first < self.next_word:
+            raise ValueError(f"phase step at word {first} lies before word {self.next_word}")
+        if last < first:
+            raise ValueError(f"ramp from word {first} ends before it, at word {last}")
+        self._far_steps.append((first, last, float(fraction)))
 
     def _step_at(self, word):
         words = np.asarray(word)
         total = np.zeros(words.shape)
-        for first, fraction in self._far_steps:
-            total = total + np.where(words >= first, fraction, 0.0)
+        for first, last, fraction in self._far_steps:
+            # Word `first` already carries its share, so a step is a ramp of one word
+            share = np.clip((words - first + 1) / (last - first + 1), 0.0, 1.0)
+            total = total + fraction * share
         return total
 
     def _partner_position(self, word, theta, pair):
@@ -316,7 +325,12 @@ class Channel:
             self._last_code = int(phase_code)
             self._last_theta = int(phase_code) / PHASE_STEPS
             return self._last_theta
-        step = (int(phase_code) - self._last_code + PHASE_STEPS // 2) % PHASE_STEPS - PHASE_STEPS // 2
+        change = int(phase_code) - self._last_code
+        step = (change + PHASE_STEPS // 2) % PHASE_STEPS - PHASE_STEPS // 2
+        # Half a symbol has no short way round, and the AFE then moves toward the
+        # new code, so the held loop's search never slips a whole symbol
+        if abs(change) == PHASE_STEPS // 2:
+            step = change
         self._last_code = int(phase_code)
         self._last_theta += step / PHASE_STEPS
         return self._last_theta

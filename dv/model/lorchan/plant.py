@@ -17,8 +17,10 @@ FAR_PHASES = 1024
 
 REDUCED_MAX_METRES = 10.0
 
-# Transmit to ADC latency of the AFE, in symbols
-AFE_LATENCY = 1.5
+# Transmit edge to echo and NEXT onset, in symbols. Our sampling instant at
+# phase code 0 lies up to one symbol after the edge (sample_offset), so the
+# onset is always at least 4 symbols after it, as the interface asks.
+AFE_LATENCY = 5.0
 
 
 @dataclass
@@ -157,9 +159,8 @@ def near_at(plant, shift):
     """Echo and NEXT [victim, aggressor, tap] sampled `shift` symbols after the
     slave-role instants, tap 0 included.
 
-    The master role samples the near end at the partner's phase, so tap 0
-    carries the start of the pulse of our current word once the instant is
-    past the AFE latency.
+    The master role samples the near end at the partner's phase, so the
+    responses move by up to one symbol with the phase code.
     """
     echo_taps = plant.near.shape[2]
     next_taps = NEXT_TAPS_REDUCED if echo_taps == ECHO_TAPS_REDUCED else NEXT_TAPS_FULL

@@ -4,6 +4,8 @@ from collections import deque
 
 import numpy as np
 
+from lormodel.align import Aligner, move_feedback, move_taps
+
 PAIRS = 4
 FFE_TAPS = 16
 DFE_TAPS = 24
@@ -16,12 +18,15 @@ G_EC_HEAD, G_EC_TAIL, G_NEXT, G_FFE, G_DFE = range(5)
 
 LAT_ERR = 9
 TX_AGE = LAT_ERR + FFE_MAIN
+# Line look-ahead R. There is no follower here, so the line offset stays at 0.
+LINE_AHEAD = 2
 TED_TARGET_SCALE = 2.0 ** 7
 TED_ERROR_SCALE = 2.0 ** 9
 DATA_TED_WEIGHT = 0.75
 HOLD_STEP_MARGIN = 1
+GEAR_MAX = 15
 ANNOUNCE_LEAD = 32
-LAT_OUT = 11
+LAT_OUT = 12
 SWITCH_WINDOW = 24
 CLIP_WINDOW = 24
 AGC_BLOCK = 256
@@ -71,6 +76,17 @@ def round_phases(size):
     return echo, ffe, nxt, dfe
 
 
+def gear_gains(cfg, gear):
+    """Timing loop shifts of gear `gear`. STEP 0 runs at the tracking gains."""
+    if cfg.ted_gear_step == 0:
+        return cfg.ted_kp, cfg.ted_ki
+    return min(cfg.ted_kp_acq + gear, cfg.ted_kp), min(cfg.ted_ki_acq + 2 * gear, cfg.ted_ki)
+
+
+def last_gear(cfg, gear):
+    return gear == GEAR_MAX or gear_gains(cfg, gear) == (cfg.ted_kp, cfg.ted_ki)
+
+
 class Ring:
     def __init__(self, rows, fill=0.0):
         self.data = np.full((rows, RING), fill)
@@ -111,7 +127,7 @@ class FloatModel:
         self.dfe = np.zeros((PAIRS, DFE_TAPS))
         self.pending = deque()
 
-        self.depth = size.ec_taps + TX_AGE
+        self.depth = size.ec_taps + TX_AGE + LINE_AHEAD
         self.tx_line = np.zeros((PAIRS, 4 * self.depth))
         self.tx_fill = self.depth
         self.xf_line = np.zeros((PAIRS, FFE_TAPS + 8))
@@ -133,6 +149,8 @@ class FloatModel:
         self.integ = 0.0
         self.ted_released = False
         self.hold_count = 0
+        self.gear = 0
+        self.gear_count = 0
         self.pga = [32] * PAIRS
         self.agc_peak = [0] * PAIRS
         self.clip_block = np.zeros(PAIRS, dtype=np.int64)
@@ -144,6 +162,7 @@ class FloatModel:
         self.state = IDLE
         self.count = 0
         self.switch_index = [None] * PAIRS
+        self.aligner = Aligner()
 
     def export_dfe(self):
         taps = self.dfe.copy()
@@ -166,6 +185,11 @@ class FloatModel:
         while self.pending and self.pending[0][0] <= T:
             _, group, taps, delta = self.pending.popleft()
             getattr(self, group)[:, taps] += delta
+        self.align_held = self.aligner.align
+        for move in self.aligner.due(T):
+            if move.step:
+                self.ffe[move.pair] = move_taps(self.ffe[move.pair], move.step, 1.0)
+                self.dfe[move.pair] = move_feedback(self.dfe[move.pair], move.step, TRAIN_LEVEL)
 
         self._push_tx(tx)
         self.adc[T] = adc
@@ -175,6 +199,8 @@ class FloatModel:
         self._junction(T)
         self._slice(T, cfg, dfe_last)
         self.q_eff = self._qualify(T)
+        released = cfg.ted_hold_level == 0 or self.ted_released
+        self._align(T, cfg, released, self.mse_acc / 2.0 ** cfg.mse_shift)
         self._adapt(T, cfg)
         mse = self.mse_acc / 2.0 ** cfg.mse_shift
         self._loops(T, cfg, adc, mse)
@@ -191,8 +217,8 @@ class FloatModel:
         self.tx_fill += 1
 
     def _tx_ages(self, count):
-        """Transmit words at ages 0 .. count - 1, newest first."""
-        end = self.tx_fill
+        """Transmit line ages 0 .. count - 1, newest first, behind the look-ahead."""
+        end = self.tx_fill - LINE_AHEAD
         return self.tx_line[:, end - count:end][:, ::-1]
 
     def _cancel(self, T):
@@ -261,7 +287,20 @@ class FloatModel:
             ring[n] = row
 
     def _qualify(self, T):
-        return (self.qualify[T - LAT_ERR] != 0) & (self.clip_block == 0)
+        moving = np.array([self.aligner.blocks(p, T) for p in range(PAIRS)])
+        return (self.qualify[T - LAT_ERR] != 0) & (self.clip_block == 0) & ~moving
+
+    # Symbol alignment check on the taps held in window T
+    def _align(self, T, cfg, released, mse):
+        settings = cfg.align
+        aligner = self.aligner
+        loop_on = self._loop_on(cfg.start_ted)
+        locked = released and last_gear(cfg, self.gear)
+        settled = locked and aligner.settle >= settings.settle * 256
+        precursor = self.ffe[:, FFE_PRECURSOR] * 4096.0
+        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, mse)
+        aligner.advance(T, self.state, loop_on and locked)
+        aligner.land(T)
 
     def _group(self, cfg, number):
         """Step and leak of a group in the current window, zero when it is off."""
@@ -301,7 +340,7 @@ class FloatModel:
             return 2.0 ** (shift - np.clip(shift + exponent, 0, 31))
 
         land = T + 2
-        ages = self._tx_ages(self.depth)
+        ages = self._tx_ages(self.depth - LINE_AHEAD)
 
         # Echo head and tail share one array, each tap with its own group's step
         taps = self.echo_phase[phase]
@@ -364,15 +403,26 @@ class FloatModel:
             ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
         loop_on = self._loop_on(cfg.start_ted)
         held = cfg.ted_hold_level != 0 and not self.ted_released
+        kp, ki = gear_gains(cfg, self.gear)
+        integ = self.integ
         if loop_on and not held and q[r]:
-            integ = self.integ
-            self.integ = integ + ted * 2.0 ** -cfg.ted_ki
-            self.phi = (self.phi + ted * 2.0 ** -cfg.ted_kp + integ / 256.0) % 2.0 ** 28
+            self.integ = integ + ted * 2.0 ** -ki
+            self.phi = (self.phi + ted * 2.0 ** -kp + integ / 256.0) % 2.0 ** 28
+            if cfg.ted_gear_step and not last_gear(cfg, self.gear):
+                self.gear_count += 1
+                if self.gear_count >= cfg.ted_gear_step:
+                    self.gear += 1
+                    self.gear_count = 0
+        else:
+            # Flywheel: the phase keeps turning at the acquired frequency
+            self.phi = (self.phi + integ / 256.0) % 2.0 ** 28
         if loop_on and held:
             if mse[r] < 2.0 ** (cfg.ted_hold_level + HOLD_STEP_MARGIN):
                 self.hold_count = 0
             elif cfg.ted_hold_step and self.hold_count + 1 >= cfg.ted_hold_step:
-                self.phi = (self.phi + 2.0 ** 23) % 2.0 ** 28
+                # Flip bit 23, so the whole-symbol part never changes
+                half = 2.0 ** 23
+                self.phi += -half if int(self.phi // half) & 1 else half
                 self.hold_count = 0
             else:
                 self.hold_count = min(self.hold_count + 1, 0xFFFF)
@@ -381,7 +431,8 @@ class FloatModel:
 
         if AGC <= self.state <= DATA and n >= 0:
             decay = 1.0 - 2.0 ** -cfg.mse_shift
-            self.mse_acc = self.mse_acc * decay + e ** 2
+            moving = np.array([self.aligner.blocks(p, T) for p in range(PAIRS)])
+            self.mse_acc = np.where(moving, self.mse_acc, self.mse_acc * decay + e ** 2)
 
         if self.state == AGC:
             block_end = self.count % AGC_BLOCK == AGC_BLOCK - 1
@@ -415,7 +466,10 @@ class FloatModel:
         self.integ = 0.0
         self.restarts += 1
         self.ted_released = False
+        self.aligner.restart(self.window + 1)
         self.hold_count = 0
+        self.gear = 0
+        self.gear_count = 0
 
     def _sequence(self, T, cfg, data_start, mse):
         state = self.state
@@ -434,11 +488,13 @@ class FloatModel:
             converged = threshold != 0 and trusted and below(threshold)
             if self.count + 1 >= max(duration, 1) or converged:
                 following = state + 1
-                if state == DFE and not below(cfg.mse_threshold[-1]):
+                if state == DFE and trusted and not below(cfg.mse_threshold[-1]):
                     following = AGC
                     self._restart(cfg)
         elif state == EXPORT and data_start:
             following = DATA
-            self.switch_index = [T + ANNOUNCE_LEAD - LAT_OUT - cfg.skew[p] for p in range(PAIRS)]
+            align = self.align_held
+            self.switch_index = [T + ANNOUNCE_LEAD - LAT_OUT - cfg.skew[p] + align[p]
+                                 for p in range(PAIRS)]
         self.count = 0 if following != state else self.count + 1
         self.state = following

@@ -18,8 +18,8 @@ only:
     pga, phase_code, role_master, seq_state, tx_mode, irq
     phase_acquired                 STATUS.PHASE_ACQUIRED
     realign                        ted_all_realign_q: None, or a Realignment
-                                   (window, forward, restore) in the window C
-                                   that first holds the new code
+                                   (window, forward) in the window C that
+                                   first holds the new code
     rx_valid                       pcs_rx_valid_o pulses in slot 0 of window T
     rx_soft, rx_dec, rx_erasure    per logical lane, signed, held in slot 0;
                                    0 before the first read, and the last
@@ -39,8 +39,8 @@ indices: ec, nx and est (ec plus the three NEXT estimates) to T-4, xf to T-6,
 s to T-8, and the slicer results e, v, x, a, soft, dec, mode, qualify (the
 slicer's own bit) and impulse to T-9. Loop values are those held in window T:
 q (effective qualify Q[T]), gain, gain_acc, w, blw_acc, phi, integ, ted
-(the detector output of window T), clip_block, mse_acc, state and restart
-(seq_all_restart_q). Streams are looked up when first read, so read them
+(the detector output of window T), clip_block, mse_acc, state, restart
+(seq_all_restart_q) and line_offset (o_line). Streams are looked up when first read, so read them
 within a few hundred windows.
 
 Other calls:

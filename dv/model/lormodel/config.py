@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass
 
+from .align import AlignSettings
+
 BLOCK_ID = 0x4C4F4543
 
 # Addresses
@@ -46,12 +48,15 @@ SNR_BASE = 0x00F0
 DIAG_TAP = 0x0100
 DIAG_AMPLITUDE = 0x0104
 DIAG_DISTANCE = 0x0108
+ALIGN = 0x010C
+ALIGN_CTRL = 0x0110
+TED_GEAR = 0x0114
 COEF_WINDOW = 0x8000
 
 # Writable registers: reset value and implemented bits
 RW_REGS = {
     CTRL: (0, 0x0000_0037),
-    IRQ_ENABLE: (0, 0x0000_01FF),
+    IRQ_ENABLE: (0, 0x0000_03FF),
     DURATION_AGC: (8192, 0x000F_FFFF),
     DURATION_ECHO: (60000, 0x000F_FFFF),
     DURATION_FFE: (100000, 0x000F_FFFF),
@@ -64,7 +69,7 @@ RW_REGS = {
     GROUP_FFE: (0x0300_0C09, 0x8F1F_1F1F),
     GROUP_DFE: (0x0300_0100, 0x8F1F_1F1F),
     LOOP_START: (0x0003_0303, 0x000F_0F0F),
-    LOOP_GAIN: (0x0C03_060A, 0x1F1F_1F1F),
+    LOOP_GAIN: (0x0A03_060A, 0x1F1F_1F1F),
     GAIN_INIT: (128, 0x0000_FFFF),
     AGC: (0x0100_0200, 0x07FF_07FF),
     IMPULSE: (0x0000_0010, 0x3FFF_00FF),
@@ -74,15 +79,17 @@ RW_REGS = {
     TED_CTRL: (0x0002_4008, 0x0007_FFFF),
     TED_ACQUIRE: (0x1000, 0x0000_FFFF),
     TED_HOLD: (0x2000_000F, 0xFFFF_001F),
+    TED_GEAR: (0x0000_0000, 0xFFFF_1F1F),
     MSE_THRESH_BASE: (0, 0xFFFF_FFFF),
-    MSE_THRESH_BASE + 4: (0, 0xFFFF_FFFF),
-    MSE_THRESH_BASE + 8: (0, 0xFFFF_FFFF),
-    MSE_THRESH_BASE + 12: (0, 0xFFFF_FFFF),
-    MSE_THRESH_BASE + 16: (0, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 4: (50, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 8: (8, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 12: (8, 0xFFFF_FFFF),
+    MSE_THRESH_BASE + 16: (1024, 0xFFFF_FFFF),
     ALARM_CTRL: (0, 0x800F_FFFF),
     ALARM_THRESH: (0, 0xFFFF_FFFF),
     # START is a pulse and reads 0
     DIAG_CTRL: (0, 0xFFFF_FF30),
+    ALIGN_CTRL: (0x1014_A680, 0xFF1F_FFF1),
 }
 
 STATUS_REGS = (
@@ -92,6 +99,7 @@ STATUS_REGS = (
     | {GAIN_BASE + 4 * p for p in range(4)}
     | {SNR_BASE + 4 * p for p in range(4)}
     | {RESTARTS, DIAG_TAP, DIAG_AMPLITUDE, DIAG_DISTANCE}
+    | {ALIGN}
 )
 
 GROUP_ADDRS = (GROUP_EC_HEAD, GROUP_EC_TAIL, GROUP_NEXT, GROUP_FFE, GROUP_DFE)
@@ -105,7 +113,8 @@ IRQ_RETRAIN = 32
 IRQ_RESTART = 64
 IRQ_IMPULSE = 128
 IRQ_DIAG_DONE = 256
-IRQ_MASK = 0x1FF
+IRQ_LINE_BLOCK = 512
+IRQ_MASK = 0x3FF
 
 SKEW_MAX = 12
 
@@ -155,6 +164,9 @@ class Settings:
     ted_acquire: int
     ted_hold_level: int
     ted_hold_step: int
+    ted_kp_acq: int
+    ted_ki_acq: int
+    ted_gear_step: int
     mse_threshold: tuple
     alarm_holdoff: int
     retrain_state: int
@@ -163,6 +175,7 @@ class Settings:
     diag_pair: int
     diag_first_tap: int
     diag_tap_length: int
+    align: AlignSettings
 
 
 def _field(value, low, width):
@@ -259,7 +272,9 @@ class Config:
             alarms = sum(bit << p for p, bit in enumerate(status["mse_alarm"]))
             return (status["state"] | status["export_ready"] << 4
                     | status["dp_ready"] << 5 | status["data_mode"] << 6
-                    | status["phase_acquired"] << 7 | status["diag_busy"] << 8 | alarms << 12)
+                    | status["phase_acquired"] << 7 | status["diag_busy"] << 8
+                    | status["line_block"] << 9 | status["freq_locked"] << 10
+                    | status["align_done"] << 11 | alarms << 12)
         if addr == RESTARTS:
             return status["restart_count"] | status["retrain_count"] << 16
         if SNR_BASE <= addr < DIAG_TAP:
@@ -270,10 +285,13 @@ class Config:
             return status["diag_amplitude"] & 0xFFFF_FFFF
         if addr == DIAG_DISTANCE:
             return status["diag_distance"]
+        if addr == ALIGN:
+            return sum((a & 3) << (2 * p) for p, a in enumerate(status["align"]))
         if addr == PGA:
             return sum(code << (8 * p) for p, code in enumerate(status["pga"]))
         if addr == PHASE:
-            return status["phase_code"]
+            return (status["phase_code"] | (status["line_offset"] & 7) << 16
+                    | status["gear"] << 24)
         if addr < COUNT_BASE:
             return status["mse"][(addr - MSE_BASE) >> 2]
         if addr < PGA:
@@ -333,6 +351,9 @@ class Config:
             ted_acquire=r[TED_ACQUIRE],
             ted_hold_level=_field(r[TED_HOLD], 0, 5),
             ted_hold_step=_field(r[TED_HOLD], 16, 16),
+            ted_kp_acq=_field(r[TED_GEAR], 0, 5),
+            ted_ki_acq=_field(r[TED_GEAR], 8, 5),
+            ted_gear_step=_field(r[TED_GEAR], 16, 16),
             mse_threshold=tuple(r[MSE_THRESH_BASE + 4 * number] for number in range(5)),
             alarm_holdoff=_field(r[ALARM_CTRL], 0, 16),
             retrain_state=_field(r[ALARM_CTRL], 16, 4),
@@ -341,6 +362,10 @@ class Config:
             diag_pair=_field(r[DIAG_CTRL], 4, 2),
             diag_first_tap=_field(r[DIAG_CTRL], 8, 8),
             diag_tap_length=_field(r[DIAG_CTRL], 16, 16),
+            align=AlignSettings(enable=bool(r[ALIGN_CTRL] & 1), dwell=_field(r[ALIGN_CTRL], 4, 4),
+                                minus=_field(r[ALIGN_CTRL], 8, 4), plus=_field(r[ALIGN_CTRL], 16, 5),
+                                settle=_field(r[ALIGN_CTRL], 24, 8),
+                                level=_field(r[ALIGN_CTRL], 12, 4)),
         )
 
 
@@ -349,7 +374,9 @@ def _reset_status():
         "state": 0, "export_ready": 0, "dp_ready": 1, "data_mode": 0,
         "pga": (32,) * 4, "phase_code": 0, "mse": (0,) * 4,
         "clip_count": (0,) * 4, "impulse_count": (0,) * 4, "gain": (128,) * 4,
-        "phase_acquired": 0, "diag_busy": 0, "mse_alarm": (0,) * 4,
+        "phase_acquired": 0, "freq_locked": 0, "gear": 0, "diag_busy": 0, "mse_alarm": (0,) * 4,
+        "line_block": 0, "line_offset": 0,
         "restart_count": 0, "retrain_count": 0, "snr": (0xFFFF,) * 4,
         "diag_tap": 0, "diag_amplitude": 0, "diag_distance": 0,
+        "align": (0,) * 4, "align_done": 0,
     }

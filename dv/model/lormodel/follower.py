@@ -1,4 +1,4 @@
-"""Master-role output follower, loop limit, phase acquisition and realignment events."""
+"""Master-role output follower, loop limit, phase acquisition, realignment events and range block."""
 
 from dataclasses import dataclass
 
@@ -14,8 +14,9 @@ CROSS_HYSTERESIS = 16
 # phi may lead o by DEADBAND + LEAD_MARGIN codes, one more than a crossing needs
 LEAD_MARGIN = CROSS_HYSTERESIS + 1
 SLEW_TIMER_MAX = 255
-# A realignment restores only this soon after the previous one
-RESTORE_TIMER_MAX = 1023
+# Whole-symbol positions the transmit lines can follow
+LINE_OFFSET_MAX = 2
+WHOLE_W = POSITION_W - CODE_W
 
 # Delays of each consumer from the window C that first holds the new code
 FFE_INPUT_LATENCY = 6
@@ -37,7 +38,6 @@ class Realignment:
     """ted_all_realign_q as held in window C."""
     window: int
     forward: bool
-    restore: bool
 
     @property
     def shift_window(self):
@@ -65,18 +65,22 @@ class Follower:
         self.hold = 0
         self.count = 0
         self.acquired = False
-        # Direction of the last realignment since reset or restart, for the restore flag
-        self.last_forward = None
-        self.restore_timer = RESTORE_TIMER_MAX
+        # Direction of the last crossing, +1 forward, -1 backward, 0 none near the boundary
+        self.last = 0
 
     def restart(self):
-        """Start-up restart. The hold keeps a crossing away from the clear round."""
+        """Start-up restart. The hold keeps a crossing away until the line has walked back."""
         self.clear()
         self.hold = CROSS_HOLD
 
     @property
     def code(self):
         return self.position & CODE_MASK
+
+    @property
+    def whole(self):
+        """f, the whole-symbol part o[13:10] read as a signed number."""
+        return wrap(self.position >> CODE_W, WHOLE_W)
 
     def limit(self, phi, deadband):
         """phi' clamped to within DEADBAND + 17 codes of o. Returns it and whether it clamped."""
@@ -88,15 +92,8 @@ class Follower:
             return ((self.position - lead) & POSITION_MASK) << PHI_POSITION_LSB, True
         return phi, False
 
-    def step(self, T, phi, slew, deadband, acquire, enabled, master, inhibit=False):
-        """Moves to the values held in window T + 1. Returns the Realignment held there, if any.
-
-        inhibit keeps the follower at the boundary code instead of crossing.
-        """
-        if not (enabled and master):
-            self.acquired = False
-            return None
-
+    def _propose(self, phi, slew, deadband):
+        """Step the follower would take from phi, the distance d and whether it crosses."""
         position = self.position
         d = wrap((phi >> PHI_POSITION_LSB) - position, POSITION_W)
         step = 0
@@ -108,23 +105,54 @@ class Follower:
             elif d < -deadband:
                 step = -1
         following = (position + step) & POSITION_MASK
-        crossing = step != 0 and following >> CODE_W != position >> CODE_W
-        if crossing and (inhibit or abs(d) <= deadband + CROSS_HYSTERESIS):
+        # Only a crossing back needs the hysteresis, so a drift goes on through the boundary
+        band = deadband + CROSS_HYSTERESIS if step == -self.last else deadband
+        crossing = (step != 0 and following >> CODE_W != position >> CODE_W and abs(d) > band)
+        return step, d, crossing, following
+
+    def blocked(self, phi, slew, deadband, enabled, master):
+        """b[T]: a crossing that would take f out of the line-offset range."""
+        if not (enabled and master):
+            return False
+        _, _, crossing, following = self._propose(phi, slew, deadband)
+        return crossing and abs(wrap(following >> CODE_W, WHOLE_W)) > LINE_OFFSET_MAX
+
+    def step(self, T, phi, slew, deadband, acquire, enabled, master, inhibit=False,
+             running=True, searched=False):
+        """Moves to the values held in window T + 1. Returns the Realignment held there, if any.
+
+        inhibit keeps the follower at the boundary code instead of crossing, and
+        so does a crossing out of the line-offset range. running says that the
+        loop ran in window T and searched that the hold took a half-symbol step.
+        """
+        if not (enabled and master):
+            self.acquired = False
+            return None
+
+        position = self.position
+        step, d, crossing, following = self._propose(phi, slew, deadband)
+        out_of_range = abs(wrap(following >> CODE_W, WHOLE_W)) > LINE_OFFSET_MAX
+        wants_cross = step != 0 and following >> CODE_W != position >> CODE_W
+        if wants_cross and (inhibit or not crossing or out_of_range):
             step = 0
             crossing = False
             following = position
 
-        self.count = min(self.count + 1, acquire) if abs(d) <= deadband else 0
+        # Acquisition counts only the windows in which the loop runs, so a loop
+        # still held before its release is never taken for acquired
+        if running:
+            self.count = min(self.count + 1, acquire) if abs(d) <= deadband else 0
+        elif searched:
+            self.count = 0
         self.acquired = self.acquired or (acquire != 0 and self.count == acquire)
         self.hold = CROSS_HOLD if crossing else max(self.hold - 1, 0)
         self.timer = 1 if step else min(self.timer + 1, SLEW_TIMER_MAX)
-        recent = self.restore_timer < RESTORE_TIMER_MAX
-        self.restore_timer = 0 if crossing else min(self.restore_timer + 1, RESTORE_TIMER_MAX)
+        # A crossing is remembered until the code has moved the hysteresis away from the boundary
+        if crossing:
+            self.last = step
+        elif CROSS_HYSTERESIS <= self.code <= CODE_MASK - CROSS_HYSTERESIS:
+            self.last = 0
         self.position = following
         if not crossing:
             return None
-
-        forward = step > 0
-        restore = recent and self.last_forward is not None and self.last_forward != forward
-        self.last_forward = forward
-        return Realignment(T + 1, forward, restore)
+        return Realignment(T + 1, step > 0)

@@ -1,23 +1,24 @@
 """Bit-exact transaction model of the Lorient-EC datapath, one window per step."""
 
-import copy
 from collections import deque
 from dataclasses import dataclass, field
 
 import numpy as np
 
+from .align import SETTLE_UNIT, Aligner, move_feedback, move_taps
 from .config import (IRQ_CLIP, IRQ_DATA_MODE, IRQ_DIAG_DONE, IRQ_EXPORT_READY, IRQ_IMPULSE,
-                     IRQ_MSE_ALARM, IRQ_RESTART, IRQ_RETRAIN, IRQ_STATE)
+                     IRQ_LINE_BLOCK, IRQ_MSE_ALARM, IRQ_RESTART, IRQ_RETRAIN, IRQ_STATE)
 from .fixed import rnd_array, rs, sat, sat_array, wrap
 from .follower import FFE_DELAY, OUTPUT_DELAY, Follower
 from .history import Line, Ring
 from .lms import GROUPS, Bank, build_plans, enable_table, gain_exponents, update
 from .monitor import SNR_RESET, Search, snr
 from .output import PLACEHOLDER, OutputSide, map_lanes
-from .realign import CancellerShift, close_gap
+from .realign import TransmitLines, close_gap
 from .slicer import DFE_FRACTION, slice_data, slice_residual, slice_training
-from .slots import DFE_TAPS, FFE_MAIN, FFE_TAPS, PAIRS, TAPS_PER_LANE, Sizes
-from .window import plan_access, register_word
+from .timing import TimingLoop, detector
+from .slots import DFE_TAPS, FFE_MAIN, FFE_PRECURSOR, FFE_TAPS, PAIRS, TAPS_PER_LANE, Sizes
+from .window import carried_by, plan_access, register_word
 
 # Sequencer states
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA, QUIET, REFRESH = range(10)
@@ -35,9 +36,12 @@ EST_W = 27
 TAIL_SHIFT = 2
 NEXT_SHIFT = 2
 FFE_MAIN_VALUE = 4096
+# PAM-2 training level in stated DFE units, a quarter soft unit each
+DFE_CURSOR_VALUE = 512 << 2
 
 LAT_ERR = 9
 ANNOUNCE_LEAD = 32
+# Index to PCS output at a FIFO depth of 0; the nominal depth is SKEW + 1
 LAT_OUT = 11
 SWITCH_WINDOW = 24
 # Data windows after the announcement in which the follower takes no crossing
@@ -53,20 +57,12 @@ MSE_ACC_MAX = (1 << 40) - 1
 COUNT_MAX = 0xFFFF
 STATE_COUNT_MAX = (1 << 20) - 1
 TIMER_MAX = 0xFFFF
-PHI_MASK = (1 << 28) - 1
-HALF_SYMBOL = 1 << 23
-HOLD_STEP_MARGIN = 1
 
 # FFE input with three fraction bits and a gain of 20 bits (12 fraction bits)
 INPUT_W = 13
 GAIN_DROP = 4
 INPUT_SHIFT = 13
 SOFT_SHIFT = 12
-TED_TARGET_SHIFT = 7
-TED_ERROR_SHIFT = 9
-# 3/4 v e in data mode has the mean 512 q_pre e of training
-DATA_TED_SCALE = 3
-DATA_TED_SHIFT = 2
 
 RING = 512
 SLICER_STREAMS = ("e", "v", "x", "a", "soft", "dec", "qualify", "impulse", "mode")
@@ -111,6 +107,11 @@ class StepOut:
         return symbols
 
 
+def _depths(skew, align):
+    """Deskew FIFO depth of every pair, SKEW + 1 - a_p."""
+    return [d + 1 - a for d, a in zip(skew, align)]
+
+
 def _below(mse, threshold):
     """Every pair below the threshold, where a threshold of 0 always passes."""
     return threshold == 0 or all(m < threshold for m in mse)
@@ -147,7 +148,7 @@ class RefModel:
         self.window_writes = {}
         self.window_reads = {}
 
-        self.tx_line = Line(PAIRS, size.tx_depth)
+        self.lines = TransmitLines(size.tx_depth)
         self.xf_line = Line(PAIRS, FFE_TAPS + 8)
         self.adc = Ring(PAIRS, RING)
         self.ec = Ring(PAIRS, RING)
@@ -163,18 +164,14 @@ class RefModel:
         for number, name in enumerate(SLICER_STREAMS):
             setattr(self, name, Ring(PAIRS, RING, data=self.slicer[number]))
         self.erasure = Ring(PAIRS, RING)
-        self.plans = build_plans(self.bank, size, self.tx_line.buf.shape[1],
+        self.plans = build_plans(self.bank, size, self.lines.words.buf.shape[1],
                                  self.xf_line.buf.shape[1], RING, AGGRESSOR)
 
         # Loop state held in the current window
         self.gain_acc = [GAIN_RESET] * PAIRS
         self.blw_acc = [0] * PAIRS
         self.blw_acc_last = [0] * PAIRS
-        self.phi = 0
-        self.integ = 0
-        self.ted = 0
-        self.ted_released = False
-        self.hold_count = 0
+        self.timing = TimingLoop()
         self.pga = [32] * PAIRS
         self.agc_peak = [0] * PAIRS
         self.clip_block = [0] * PAIRS
@@ -184,6 +181,7 @@ class RefModel:
         self.q_list = [False] * PAIRS
         self.q_eff = np.zeros(PAIRS, dtype=bool)
         self.realign_block = False
+        self.align_block = [False] * PAIRS
 
         self.agc_count = 0
 
@@ -204,7 +202,10 @@ class RefModel:
         self.diag = (0, 0, 0)
 
         self.follower = Follower()
-        self.shifter = CancellerShift(size)
+        # b[T-1] and b[T-2], the range block of the last two windows
+        self.line_block = False
+        self.line_block_last = False
+        self.aligner = Aligner()
         self.realignments = []
         self.output_side = OutputSide()
         self.out_valid = False
@@ -212,6 +213,27 @@ class RefModel:
         self.out_dec = [0] * PAIRS
         self.out_erasure = [0] * PAIRS
         self.status = self._snapshot(self.cfg.settings())
+
+    # Timing loop state, as tests and scripts name it
+    @property
+    def phi(self):
+        return self.timing.phi
+
+    @phi.setter
+    def phi(self, value):
+        self.timing.phi = value
+
+    @property
+    def integ(self):
+        return self.timing.integ
+
+    @integ.setter
+    def integ(self, value):
+        self.timing.integ = value
+
+    @property
+    def ted_released(self):
+        return self.timing.released
 
     # Coefficient access
     def coefficients(self, landed=False):
@@ -224,13 +246,18 @@ class RefModel:
             if land <= self.window:
                 flat[index] = values
         views = {group: self.bank.view(group, flat) for group in GROUPS}
-        for realignment in self.realignments:
-            if realignment.shift_window == self.window:
-                copy.deepcopy(self.shifter).apply(views["ec_head"], views["ec_tail"], views["next"],
-                                                  realignment.forward, realignment.restore)
+        # A moving pair skips its write-backs after the move edge
+        moves = [move for move in self.aligner.due(self.window) if move.step]
+        moved = [(move.pair,
+                  move_taps(views["ffe"][move.pair], move.step, FFE_MAIN_VALUE << GUARD),
+                  move_feedback(views["dfe"][move.pair], move.step, DFE_CURSOR_VALUE << GUARD))
+                 for move in moves]
         for land, index, values in self.pending:
             if landed and land > self.window:
                 flat[index] = values
+        for pair, ffe, dfe in moved:
+            views["ffe"][pair] = ffe
+            views["dfe"][pair] = dfe
         return views
 
     def coef_request(self, addr, write, wdata=0, window=None, slot=0, strobe=0xF,
@@ -316,6 +343,12 @@ class RefModel:
         search = self.search
         status.update(
             phase_acquired=int(self.follower.acquired),
+            line_block=int(self.line_block),
+            line_offset=self.lines.offset,
+            freq_locked=int(self.timing.freq_locked(cfg)),
+            gear=self.timing.gear,
+            align=self.aligner.align,
+            align_done=int(self.aligner.done),
             diag_busy=int(bool(search and search.busy(self.window))),
             mse_alarm=self.mse_alarm,
             restart_count=self.restart_count,
@@ -373,13 +406,15 @@ class RefModel:
             irq_bits |= IRQ_RESTART
         if self.search and T == self.search.last_window + 1:
             irq_bits |= IRQ_DIAG_DONE
+        if self.line_block and not self.line_block_last:
+            irq_bits |= IRQ_LINE_BLOCK
         if irq_bits:
             self.cfg.raise_irq(irq_bits)
 
         # Diagnostics start, ignored while a search is busy
         if self.cfg.take_diag_start() and not (self.search and self.search.busy(T)):
             self.search = Search(self.size, T, cfg.diag_pair, cfg.diag_first_tap,
-                                 cfg.diag_tap_length, TAIL_SHIFT)
+                                 cfg.diag_tap_length, TAIL_SHIFT, self.lines.offset)
         out = StepOut(
             pga=list(self.pga),
             phase_code=self._phase_code(cfg),
@@ -398,14 +433,18 @@ class RefModel:
 
         # Updates read in window T-2 land now
         dfe_taps_last = self.dfe >> GUARD
-        # No write-back may land at the edge that shifts the cancellers
+        # No write-back may land at the edge that moves the lines
         if any(r.shift_window == T for r in self.realignments):
             if any(land == T for land, _, _ in self.pending):
-                raise RuntimeError(f"write-back at the canceller shift edge into window {T}")
+                raise RuntimeError(f"write-back at the line move edge into window {T}")
         while self.pending and self.pending[0][0] <= T:
             _, index, values = self.pending.popleft()
             self.bank.flat[index] = values
-        self._shift_cancellers(T)
+        # Keep what the Q block and the output side still need
+        self.realignments = [r for r in self.realignments if not r.done(T)]
+        self._move_ffe(T)
+        align = self.aligner.align
+        align_done = int(self.aligner.done)
         for access in self.window_reads.pop(T, ()):
             access.rdata = self._read_word(access.target)
         if self.search:
@@ -416,7 +455,7 @@ class RefModel:
         # Inputs of word T
         adc = [wrap(int(word), 11) for word in adc]
         tx = [wrap(int(word), 10) for word in tx]
-        self.tx_line.push(tx)
+        self.lines.take(self.follower.whole, tx)
         self.adc[T] = adc
 
         self._cancel(T)
@@ -424,12 +463,16 @@ class RefModel:
         self._junction(T, cfg)
         self._slice(T, cfg, dfe_taps_last)
         self.q_eff = self._qualify(T)
+        self._align(T, cfg)
         out.debug = self._debug(T)
+        out.debug["align"] = align
+        out.debug["align_done"] = align_done
         self._adapt(T, cfg)
         self._loops(T, cfg, adc)
-        out.debug["ted"] = self.ted
-        self._sequence(T, cfg, bool(lpi), bool(data_start))
-        self._output(T, cfg)
+        out.debug["ted"] = self.timing.ted
+        self._sequence(T, cfg, bool(lpi), bool(data_start), align)
+        self._output(T, cfg, align)
+        self.lines.advance()
 
         self.window = T + 1
         return out
@@ -437,11 +480,11 @@ class RefModel:
     # Echo and NEXT estimates of index T, held in window T+4
     def _cancel(self, T):
         size = self.size
-        line = self.tx_line.recent(size.ec_taps)
+        line = self.lines.recent(size.ec_taps)
         head = np.einsum("ij,ij->i", (self.ec_head >> GUARD)[:, ::-1], line[:, size.ec_tail:])
         tail = np.einsum("ij,ij->i", (self.ec_tail >> GUARD)[:, ::-1], line[:, :size.ec_tail])
         self.ec[T] = sat_array(head + (tail << TAIL_SHIFT), EST_W)
-        near = self.tx_line.recent(size.next_taps)[AGGRESSOR]
+        near = self.lines.recent(size.next_taps)[AGGRESSOR]
         nx = np.einsum("ij,ij->i", (self.next >> GUARD)[:, ::-1], near) << NEXT_SHIFT
         self.nx[T] = sat_array(nx, EST_W)
 
@@ -533,7 +576,43 @@ class RefModel:
         self.realign_block = any(r.blocks(T) for r in self.realignments)
         if self.realign_block:
             self.q_list = [False] * PAIRS
+        self.align_block = [self.aligner.blocks(p, T) for p in range(PAIRS)]
+        self.q_list = [q and not moving for q, moving in zip(self.q_list, self.align_block)]
         return np.array(self.q_list)
+
+    # Alignment check on the values held in window T, ahead of the loop updates
+    def _align(self, T, cfg):
+        aligner = self.aligner
+        settings = cfg.align
+        # A loop without a hold level is never held
+        released = cfg.ted_hold_level == 0 or self.ted_released
+        locked = bool(self.status["freq_locked"])
+        if cfg.role_master:
+            settled = bool(self.follower.acquired)
+        else:
+            settled = released and locked and aligner.settle >= settings.settle * SETTLE_UNIT
+        precursor = (self.ffe[:, FFE_PRECURSOR] >> GUARD).tolist()
+        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, self.status["mse"])
+        aligner.advance(T, self.state, self._loop_on(cfg.start_ted) and released and locked)
+        aligner.land(T)
+
+    # FFE move of the pairs whose moved set the lanes read from window T
+    def _move_ffe(self, T):
+        for move in self.aligner.due(T):
+            if not move.step:
+                continue
+            p = move.pair
+            self.ffe[p] = move_taps(self.ffe[p], move.step, FFE_MAIN_VALUE << GUARD)
+            self.dfe[p] = move_feedback(self.dfe[p], move.step, DFE_CURSOR_VALUE << GUARD)
+            # Write-backs still pending for the pair are skipped updates that hold
+            # the registers from before the move
+            taps = {self.bank.index("ffe", p, k) for k in range(FFE_TAPS)}
+            taps |= {self.bank.index("dfe", p, k) for k in range(DFE_TAPS)}
+            for land, index, values in self.pending:
+                if land > T:
+                    for position, flat in enumerate(index.tolist()):
+                        if flat in taps:
+                            values[position] = self.bank.flat[flat]
 
     # LMS engine, window T: taps of round phase T mod 4
     def _adapt(self, T, cfg):
@@ -571,7 +650,7 @@ class RefModel:
         n = T - LAT_ERR
         history_index = (plan.dfe_rows + (n & (RING - 1))) * DFE_TAPS + plan.dfe_columns
         regressor = np.concatenate((
-            self.tx_line.buf.ravel()[plan.tx_offset + self.tx_line.head],
+            self.lines.gather(plan.tx_offset),
             self.xf_line.buf.ravel()[plan.xf_offset + self.xf_line.head],
             self.history_read.ravel()[history_index] << DFE_FRACTION,
         ))
@@ -602,56 +681,33 @@ class RefModel:
         r = cfg.ref_pair
         slot = n & (RING - 1)
         e_last = int(self.e.data[r, (n - 1) & (RING - 1)])
-        if int(self.mode.data[r, slot]) == DATAMODE:
-            # The rebuilt x runs away after one decision error when the precoder taps
-            # are not minimum phase, so data mode correlates with the unreduced decision
-            product = rs(DATA_TED_SCALE * int(self.v.data[r, slot]) * e_last, DATA_TED_SHIFT)
-            self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - product
-        else:
-            sign = 1 if int(self.x.data[r, slot]) >= 0 else -1
-            self.ted = (cfg.ted_target << TED_TARGET_SHIFT) - sign * (e_last << TED_ERROR_SHIFT)
-        phi = self.phi
-        held = cfg.ted_hold_level != 0 and not self.ted_released
-        loop_on = self._loop_on(cfg.start_ted) and not held
-        if loop_on and q[r]:
-            integ = self.integ
-            following = (self.phi + rs(self.ted, cfg.ted_kp) + rs(integ, 8)) & PHI_MASK
-            clamped = False
-            if cfg.role_master:
-                following, clamped = self.follower.limit(following, cfg.ted_deadband)
-            # The master role holds the integrator once the phase is acquired and while
-            # the follower lags, so it cannot wind up
-            if not (self.follower.acquired or clamped):
-                self.integ = sat(integ + rs(self.ted, cfg.ted_ki), 32)
-            self.phi = following
+        # The rebuilt x runs away after one decision error when the precoder taps
+        # are not minimum phase, so data mode correlates with the unreduced decision
+        data_mode = int(self.mode.data[r, slot]) == DATAMODE
+        symbol = int((self.v if data_mode else self.x).data[r, slot])
+        ted = detector(cfg.ted_target, data_mode, symbol, e_last)
+        enabled = self._loop_on(cfg.start_ted)
+        # A crossing out of the line-offset range is blocked, with the integrator held
+        self.line_block_last = self.line_block
+        self.line_block = self.follower.blocked(self.timing.phi, cfg.ted_slew, cfg.ted_deadband,
+                                                enabled, cfg.role_master)
+        phi = self.timing.step(cfg, ted, enabled, q[r], self.status["mse"][r], self.follower,
+                               self.line_block)
         # The follower tracks phi whenever the loop is enabled, held or not
         realignment = self.follower.step(T, phi, cfg.ted_slew, cfg.ted_deadband, cfg.ted_acquire,
-                                         self._loop_on(cfg.start_ted), cfg.role_master,
-                                         self._crossing_inhibited(T, cfg))
+                                         enabled, cfg.role_master,
+                                         self._crossing_inhibited(T, cfg),
+                                         self.timing.running, self.timing.searched)
         if realignment:
             self.realignments.append(realignment)
-
-        # Hold until the reference pair has trained. A pair that stays above twice the
-        # level cannot train at this phase, so we try the other half of the symbol.
-        if self._loop_on(cfg.start_ted) and held:
-            mse_r = self.status["mse"][r]
-            if mse_r < 1 << cfg.ted_hold_level + HOLD_STEP_MARGIN:
-                self.hold_count = 0
-            elif cfg.ted_hold_step and self.hold_count + 1 >= cfg.ted_hold_step:
-                self.phi = (self.phi + HALF_SYMBOL) & PHI_MASK
-                self.hold_count = 0
-            else:
-                self.hold_count = min(self.hold_count + 1, TIMER_MAX)
-        # Release is tested in every enabled window, held or not
-        if self._loop_on(cfg.start_ted) and self.status["mse"][r] < 1 << cfg.ted_hold_level:
-            self.ted_released = True
 
         # Monitor, skipping the errors that a realignment keeps from the loops
         if AGC <= self.state <= DATA and n >= 0 and not self.realign_block:
             shift = cfg.mse_shift
-            self.mse_acc = [min(a - (a >> shift) + e[p] * e[p], MSE_ACC_MAX)
+            moving = self.align_block
+            self.mse_acc = [a if moving[p] else min(a - (a >> shift) + e[p] * e[p], MSE_ACC_MAX)
                             for p, a in enumerate(self.mse_acc)]
-            impulse = self.impulse[n].tolist()
+            impulse = [0 if block else i for block, i in zip(moving, self.impulse[n].tolist())]
             if any(impulse):
                 self.impulse_count = [min(c + i, COUNT_MAX)
                                       for c, i in zip(self.impulse_count, impulse)]
@@ -681,11 +737,9 @@ class RefModel:
             self.pga = [32] * PAIRS
             self.agc_count = 0
             self.agc_peak = [0] * PAIRS
-            self.integ = 0
-            self.phi = 0
+            self.timing.clear()
             self.follower.restart()
-            self.ted_released = False
-            self.hold_count = 0
+            self.aligner.restart(T)
 
         # Clip block and count
         clipped = [word == ADC_MIN or word == ADC_MAX for word in adc]
@@ -696,14 +750,19 @@ class RefModel:
             self.clip_count = [min(n + c, COUNT_MAX) for n, c in zip(self.clip_count, clipped)]
 
     # Sequencer: state held in window T+1
-    def _sequence(self, T, cfg, lpi, data_start):
+    def _sequence(self, T, cfg, lpi, data_start, align):
         state = self.state
         following = state
         mse = self.status["mse"]
         trusted = self.count + 1 >= 1 << (cfg.mse_shift + 2)
         fired = self._alarm(cfg, mse, cfg.alarm_enable and state == DATA and trusted)
 
-        if state == IDLE:
+        # A blocked crossing before data starts again from a nominal line, whatever
+        # else this edge would do
+        if self.line_block and AGC <= state <= EXPORT:
+            following = AGC
+            self._restart(T)
+        elif state == IDLE:
             if cfg.start:
                 following = AGC
         elif state == AGC:
@@ -715,18 +774,17 @@ class RefModel:
             converged = threshold != 0 and trusted and _below(mse, threshold)
             if self.count + 1 >= max(duration, 1) or converged:
                 following = state + 1
-                if state == DFE and not _below(mse, cfg.mse_threshold[-1]):
+                # An average that has not run for S windows in this phase still
+                # holds the residual-mode error of the earlier ones, so it is not checked
+                if state == DFE and trusted and not _below(mse, cfg.mse_threshold[-1]):
                     following = AGC
-                    self.restart_window = T + 1
-                    # Three windows of margin let a pending canceller shift land first
-                    self.clear_rounds = {first for first in self.clear_rounds if first + 4 > T}
-                    self.clear_rounds.add((T + 4) // 4 * 4 + 4)
-                    self.restart_count = min(self.restart_count + 1, COUNT_MAX)
+                    self._restart(T)
         elif state == EXPORT:
             if data_start:
                 following = DATA
                 self.announce = T
-                self.switch_index = [T + ANNOUNCE_LEAD - LAT_OUT - cfg.skew[p] for p in range(PAIRS)]
+                self.switch_index = [T + ANNOUNCE_LEAD - LAT_OUT - depth
+                                     for depth in _depths(cfg.skew, align)]
         elif state == DATA:
             if lpi:
                 following = QUIET
@@ -746,6 +804,13 @@ class RefModel:
         self.state = following
         self.snr = tuple(snr(m) for m in mse)
 
+    def _restart(self, T):
+        """Makes window T + 1 a start-up restart window."""
+        self.restart_window = T + 1
+        self.clear_rounds = {first for first in self.clear_rounds if first + 4 > T}
+        self.clear_rounds.add((T + 4) // 4 * 4 + 4)
+        self.restart_count = min(self.restart_count + 1, COUNT_MAX)
+
     # MSE alarm timers. Returns the pairs that fire in this window.
     def _alarm(self, cfg, mse, armed):
         above = [armed and m > cfg.alarm_threshold for m in mse]
@@ -756,7 +821,7 @@ class RefModel:
         return fired
 
     # Deskew, pair map and polarity for the output held in window T+1
-    def _output(self, T, cfg):
+    def _output(self, T, cfg, align):
         n = T - LAT_ERR
         entries = []
         if n >= 0:
@@ -767,7 +832,7 @@ class RefModel:
                     placeholder = np.array([[value] * PAIRS for value in PLACEHOLDER])
                     entries = [] if realignment.forward else [placeholder, entry]
         side = self.output_side
-        side.edge(entries, cfg.skew)
+        side.edge(entries, _depths(cfg.skew, align))
         self.out_valid = side.first is not None
         if self.out_valid:
             self.out_soft, self.out_dec, self.out_erasure = map_lanes(side.first, cfg.pair_map,
@@ -796,14 +861,6 @@ class RefModel:
                 return realignment
         return None
 
-    def _shift_cancellers(self, T):
-        for realignment in self.realignments:
-            if realignment.shift_window == T:
-                self.shifter.apply(self.ec_head, self.ec_tail, self.next, realignment.forward,
-                                   realignment.restore)
-        # Keep what the Q block and the output side still need
-        self.realignments = [r for r in self.realignments if not r.done(T)]
-
     def _crossing_inhibited(self, T, cfg):
         """The follower waits at the boundary around the data switch, during a search or a freeze."""
         switching = self.state == EXPORT or (
@@ -813,9 +870,11 @@ class RefModel:
         return switching or searching or frozen
 
     def _carried(self, access):
-        """Carries a window write whose slot falls just before a shift edge to the next round."""
+        """Carries a window write to the next round when its slot lies next to an event of its tap."""
         window = access.slot_window
-        if not any(r.carries(window) for r in self.realignments):
+        line_move = any(r.carries(window) for r in self.realignments)
+        moving = {move.pair for move in self.aligner.moves if move.carries(window)}
+        if not carried_by(access.target, line_move, moving):
             return False
         access.slot_cycle += TAPS_PER_LANE
         access.done += TAPS_PER_LANE
@@ -831,10 +890,13 @@ class RefModel:
             "blw_acc": self.blw_acc,
             "phi": self.phi,
             "integ": self.integ,
+            "gear": self.timing.gear,
+            "released": self.timing.released,
             "clip_block": self.clip_block,
             "mse_acc": self.mse_acc,
             "q": self.q_eff,
             "restart": int(T == self.restart_window),
+            "line_offset": self.lines.offset,
         }
         return Debug(self, T, loops)
 

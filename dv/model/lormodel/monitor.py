@@ -26,8 +26,10 @@ def snr(mse):
 class Search:
     """One diagnostics search, from its start window to its results."""
 
-    def __init__(self, sizes, start_window, pair, first_tap, tap_length, tail_shift):
+    def __init__(self, sizes, start_window, pair, first_tap, tap_length, tail_shift,
+                 line_offset=0):
         self.sizes = sizes
+        self.line_offset = line_offset
         self.tail_shift = tail_shift
         self.pair = pair
         self.first_tap = first_tap
@@ -64,5 +66,6 @@ class Search:
 
     def results(self):
         """DIAG_TAP, signed DIAG_AMPLITUDE and DIAG_DISTANCE."""
-        distance = (self.best_tap * self.tap_length) & DIAG_DIST_MASK
+        # Tap j meets the word 2 + o_line + j old, so the distance counts from nominal tap 0
+        distance = (max(self.best_tap + self.line_offset, 0) * self.tap_length) & DIAG_DIST_MASK
         return self.best_tap, self.best_amplitude, distance

@@ -7,7 +7,7 @@ import numpy as np
 from .slots import PAIRS
 
 SOFT_MAX = 8191
-# Written entries kept for a read, enough for the largest depth plus the spare entry
+# Written entries kept for a read, enough for the largest depth of 14 plus the spare entry
 KEPT = 32
 PLACEHOLDER = (0, 0, 1)
 
@@ -30,7 +30,7 @@ class OutputSide:
 
     Every entry is written to all four FIFOs at once, so one list of written
     entries serves them all, and a read of pair p takes the entry unread[p]
-    places from the newest. Realigning to the newest d_p + 1 entries may read
+    places from the newest. Realigning to the newest D_p + 1 entries may read
     entries again, as the RAM still holds them.
     """
 
@@ -41,32 +41,34 @@ class OutputSide:
         self.total = 0
         self.unread = [0] * PAIRS
         self.started = False
-        self.last_skew = None
+        self.last_depth = None
         self.first = None
         self.second = None
 
-    def edge(self, entries, skew):
+    def edge(self, entries, depth):
         """Window edge: the read, the writes, and a second read at the next slot-0 edge.
 
         entries is the list of per-pair entries written at this edge, each a
-        3 x PAIRS array of soft value, decision and erasure. Sets first and
-        second to the per-pair entries read, or None.
+        3 x PAIRS array of soft value, decision and erasure, and depth the
+        FIFO depth D_p of every pair. Sets first and second to the per-pair
+        entries read, or None.
         """
-        if not self.started and self.total >= max(skew) + 1:
+        depth = list(depth)
+        if not self.started and self.total >= max(depth) + 1:
             self.started = True
-            self.unread = [d + 1 for d in skew]
-        elif self.started and skew != self.last_skew:
-            self.unread = [d + 1 for d in skew]
-        self.last_skew = skew
+            self.unread = [d + 1 for d in depth]
+        elif self.started and depth != self.last_depth:
+            self.unread = [d + 1 for d in depth]
+        self.last_depth = depth
 
         self.first = self.second = None
-        if self.started and all(u >= d + 1 for u, d in zip(self.unread, skew)):
+        if self.started and all(u >= d + 1 for u, d in zip(self.unread, depth)):
             self.first = self._read()
         for entry in entries:
             self.written.append(entry)
             self.total += 1
             self.unread = [u + 1 for u in self.unread]
-        if self.first is not None and all(u >= d + 2 for u, d in zip(self.unread, skew)):
+        if self.first is not None and all(u >= d + 2 for u, d in zip(self.unread, depth)):
             self.second = self._read()
 
     def _read(self):

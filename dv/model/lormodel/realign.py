@@ -1,60 +1,53 @@
-"""Canceller shift and FFE line gap of a master-role realignment."""
+"""Transmit delay lines with their line offset, and the FFE line gap of a master-role realignment."""
+
+from collections import deque
 
 import numpy as np
 
-from .fixed import sat_array
+from .follower import LINE_OFFSET_MAX
+from .history import Line
 from .slots import FFE_MAIN, PAIRS
 
-GUARD = 8
-TAIL_W = 12 + GUARD
-TAIL_SHIFT = 2
+# Look-ahead R of the input buffer in front of every line
+LINE_AHEAD = 2
+# f[T - 3] sets the offset held in window T + 1
+TARGET_DELAY = 4
 
 
-class CancellerShift:
-    """End guards and the head and tail boundary guard of every canceller."""
+class TransmitLines:
+    """The four transmit lines, read through the line offset o_line.
 
-    def __init__(self, sizes):
-        self.echo_guard = np.zeros(PAIRS, dtype=np.int64)
-        self.boundary_guard = np.zeros(PAIRS, dtype=np.int64)
-        self.next_guard = np.zeros(3 * PAIRS, dtype=np.int64)
-        self.head = sizes.ec_head
+    We keep the plain word history and read it R + o_line ages back, which is
+    what a line that holds or advances two places at every move holds, since
+    the offset moves by at most one place per window.
+    """
 
-    def apply(self, ec_head, ec_tail, near, forward, restore):
-        """Moves every register by one tap, in place on the bank views."""
-        head = self.head
-        line = np.concatenate((ec_head, ec_tail), axis=1)
-        moved, self.echo_guard = _move(line, forward, restore, self.echo_guard)
+    def __init__(self, depth):
+        self.words = Line(PAIRS, depth + LINE_AHEAD + LINE_OFFSET_MAX)
+        self.offset = 0
+        self.targets = deque([0] * TARGET_DELAY, maxlen=TARGET_DELAY)
 
-        # Head and tail boundary
-        if forward:
-            self.boundary_guard = line[:, head - 1].copy()
-            moved[:, head] = sat_array(line[:, head - 1] >> TAIL_SHIFT, TAIL_W)
-        else:
-            last_head = line[:, head] << TAIL_SHIFT
-            # A first tail tap that changed since the forward shift wins over the guard
-            if restore:
-                kept = sat_array(self.boundary_guard >> TAIL_SHIFT, TAIL_W)
-                last_head = np.where(line[:, head] == kept, self.boundary_guard, last_head)
-            moved[:, head - 1] = last_head
+    @property
+    def skip(self):
+        return LINE_AHEAD + self.offset
 
-        ec_head[...] = moved[:, :head]
-        ec_tail[...] = moved[:, head:]
-        near[...], self.next_guard = _move(near, forward, restore, self.next_guard)
+    def take(self, target, words):
+        """f[T] and t(T) of window T."""
+        self.targets.append(target)
+        self.words.push(words)
 
+    def recent(self, count):
+        """Line ages count-1 down to 0 held in this window, oldest first."""
+        head = self.words.head - self.skip
+        return self.words.buf[:, head - count:head]
 
-def _move(line, forward, restore, guard):
-    """Line moved by one tap, and the register that left it as the new guard."""
-    moved = np.empty_like(line)
-    fill = guard if restore else 0
-    if forward:
-        leaving = line[:, -1].copy()
-        moved[:, 1:] = line[:, :-1]
-        moved[:, 0] = fill
-    else:
-        leaving = line[:, 0].copy()
-        moved[:, :-1] = line[:, 1:]
-        moved[:, -1] = fill
-    return moved, leaving
+    def gather(self, offsets):
+        """Line entries at flat offsets from the current line age 0 position."""
+        return self.words.buf.ravel()[offsets + self.words.head - self.skip]
+
+    def advance(self):
+        """o_line[T+1] = o_line[T] + sgn(f[T-3] - o_line[T])."""
+        self.offset += int(np.sign(self.targets[0] - self.offset))
 
 
 def close_gap(line):

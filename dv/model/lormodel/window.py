@@ -17,6 +17,7 @@ REFUSED_CYCLES = 2
 DECODE_CYCLES = 3
 READ_CYCLES = 2
 WRITE_CYCLES = 3
+CANCELLER_GROUPS = ("ec_head", "ec_tail", "next")
 
 
 @dataclass(frozen=True)
@@ -126,6 +127,19 @@ def plan_access(addr, write, wdata, window, slot, sizes, pair_map, ref_pair, str
     if write:
         access.value = wrap(access.wdata, target.width)
     return access
+
+
+def carried_by(target, line_move, moving_pairs):
+    """Whether an event next to the slot carries a write of this tap a round on.
+
+    line_move is a realignment whose carry windows hold the slot, and
+    moving_pairs the physical pairs whose alignment moves do. A line move
+    concerns only the canceller taps, and a move only its own pair's FFE and
+    DFE taps.
+    """
+    if target.group in CANCELLER_GROUPS:
+        return bool(line_move)
+    return target.row in moving_pairs
 
 
 def register_word(value):

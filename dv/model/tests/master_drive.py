@@ -113,3 +113,19 @@ class Steered:
         """Steps the code one per window (SLEW 1) until it reaches code."""
         while self.model.follower.code != code:
             self.step(self.model.follower.position + (3 if forward else -3))
+
+
+def frozen(reduced=True, keep_coefficients=True, seed=9, **writes):
+    """Steered master-role model with the groups idle and random canceller taps."""
+    cfg = master_config(**writes)
+    idle_groups(cfg)
+    steered = Steered(cfg, reduced=reduced, keep_coefficients=keep_coefficients)
+    rng = np.random.default_rng(seed)
+    size = steered.model.size
+    steered.model.set_coefficients(
+        ec_head=rng.integers(-(1 << 25), 1 << 25, (4, size.ec_head)),
+        ec_tail=rng.integers(-(1 << 19), 1 << 19, (4, size.ec_tail)),
+        next=rng.integers(-(1 << 21), 1 << 21, (12, size.next_taps)))
+    if keep_coefficients:
+        steered.run.coefficients = [steered.model.coefficients()]
+    return steered

@@ -232,3 +232,65 @@ def test_block_generation_is_fast():
     words = ch.adc_block(0, 400_000, [32] * 4, 0)
     assert words.shape == (4, 400_000)
     assert time.time() - start < 60.0
+
+
+# Canceller span at the edges of the line-offset range
+LINE_AHEAD = 2
+LINE_OFFSET_LIMITS = (-2, 2)
+ECHO_SPAN = 224
+NEXT_SPAN = 48
+# The slicer needs 31.1 dB. Echo and NEXT that no canceller tap reaches add to the
+# noise whatever the adaptation does, so we ask for 10 dB below the need, which
+# costs at most 0.4 dB of it.
+OUTSIDE_LIMIT_DB = -(31.1 + 10.0)
+
+
+@pytest.fixture(scope="module")
+def plants():
+    return {}
+
+
+def outside_span_db(built, offset, code):
+    """Worst pair's echo and NEXT energy outside the spans, against its far-end power.
+
+    Our data words and the partner's symbols are both uniform over the full
+    scale, so the energies of the sampled responses compare directly.
+    """
+    near = plant.near_at(built, code / 1024)
+    far = np.mean(np.sum(built.far_table ** 2, axis=2), axis=1)
+    first = LINE_AHEAD + offset
+    worst = -np.inf
+    for victim in range(4):
+        outside = 0.0
+        for aggressor in range(4):
+            span = ECHO_SPAN if aggressor == victim else NEXT_SPAN
+            row = near[victim, aggressor]
+            outside += np.sum(row[:first] ** 2) + np.sum(row[first + span:] ** 2)
+        worst = max(worst, 10 * np.log10(outside / far[victim]))
+    return worst
+
+
+@pytest.mark.parametrize("length", [
+    1, 30,
+    pytest.param(100, marks=pytest.mark.xfail(
+        strict=True, reason="the far-end reflection's tail runs past tap 223, about -31 dB"))])
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_echo_and_next_stay_inside_the_span_at_both_offset_limits(plants, length, seed):
+    built = plants.setdefault((length, seed), plant.build(length, seed, False))
+    figures = {offset: max(outside_span_db(built, offset, code) for code in range(0, 1024, 64))
+               for offset in LINE_OFFSET_LIMITS}
+    print(f"{length} m seed {seed}: outside the span "
+          + ", ".join(f"{value:.1f} dB at {offset:+d}" for offset, value in figures.items()))
+    assert all(value <= OUTSIDE_LIMIT_DB for value in figures.values()), figures
+
+
+def test_onset_lies_two_taps_after_nominal_tap_zero():
+    # Nominal tap 0 meets the word two symbols older than the ADC word, so the
+    # responses must be empty at ages 0 to 3 at every code
+    for length, seed in ((1, 1), (100, 2)):
+        built = plant.build(length, seed, False)
+        for code in range(0, 1024, 128):
+            near = plant.near_at(built, code / 1024)
+            early = np.sum(near[:, :, :LINE_AHEAD + 2] ** 2, axis=2)
+            total = np.sum(near ** 2, axis=2)
+            assert (early <= 1e-5 * total).all(), (length, seed, code)

@@ -23,9 +23,10 @@ def _config(**writes):
 def _echo_stimulus(windows, seed=0):
     rng = np.random.default_rng(seed)
     tx = rng.choice([-256, 256], (4, windows))
-    echo = np.zeros(224)
-    echo[1:6] = [0.1, 0.4, -0.2, 0.1, 0.05]
-    echo[40] = 0.02
+    # Physical delays 4 to 8 and 42, canceller taps 2 to 6 and 40 behind the look-ahead
+    echo = np.zeros(226)
+    echo[4:9] = [0.1, 0.4, -0.2, 0.1, 0.05]
+    echo[42] = 0.02
     adc = np.array([np.convolve(tx[p], echo)[:windows] for p in range(4)])
     return np.round(adc).astype(np.int64), tx, echo
 
@@ -33,8 +34,8 @@ def _echo_stimulus(windows, seed=0):
 def test_float_echo_canceller_learns_a_known_echo():
     windows = 24_000
     adc, tx, echo = _echo_stimulus(windows)
-    cfg = _config(DURATION_AGC=16, DURATION_ECHO=100_000, GROUP_EC_HEAD=0x02000A05,
-                  GROUP_EC_TAIL=0x02000E09)
+    cfg = _config(DURATION_AGC=16, DURATION_ECHO=100_000, MSE_THRESH_BASE=0,
+                  GROUP_EC_HEAD=0x02000A05, GROUP_EC_TAIL=0x02000E09)
     model = FloatModel(cfg)
     errors = np.zeros((4, windows))
     for T in range(windows):
@@ -44,7 +45,7 @@ def test_float_echo_canceller_learns_a_known_echo():
     late = errors[:, windows - 1_000:]
     drop_db = 10 * np.log10(np.mean(early ** 2) / np.mean(late ** 2))
     assert drop_db > 15.0
-    misfit = np.sum((model.echo - echo) ** 2, axis=1) / np.sum(echo ** 2)
+    misfit = np.sum((model.echo - echo[2:]) ** 2, axis=1) / np.sum(echo ** 2)
     assert (misfit < 0.01).all()
 
 

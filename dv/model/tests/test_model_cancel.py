@@ -21,6 +21,14 @@ def random_registers(rng, reduced):
     return ec_head, ec_tail, nx
 
 
+# Tap j meets t(n - 2 - j) at the nominal line offset
+AHEAD = 2
+
+
+def delayed(values):
+    return np.concatenate((np.zeros(AHEAD, dtype=values.dtype), values[:-AHEAD]))
+
+
 # The reduced run is long enough to cross a move of the delay line buffers
 @pytest.mark.parametrize("reduced,count", [(False, 700), (True, 8600)])
 def test_estimates_are_exact_convolutions(reduced, count):
@@ -36,20 +44,20 @@ def test_estimates_are_exact_convolutions(reduced, count):
     ec_model = run.stream("ec", 4)
     for p in range(4):
         h = np.concatenate((ec_head[p] // 256, (ec_tail[p] // 256) * 4))
-        expected = sat(np.convolve(tx[:, p], h)[:count - 4], 27)
+        expected = sat(delayed(np.convolve(tx[:, p], h)[:count - 4]), 27)
         assert np.array_equal(ec_model[:, p], expected)
     nx_model = run.stream("nx", 4)
     for p in range(4):
         for i, a in enumerate(AGGRESSORS[p]):
             c = 3 * p + i
-            expected = sat(4 * np.convolve(tx[:, a], nx[c] // 256)[:count - 4], 27)
+            expected = sat(delayed(4 * np.convolve(tx[:, a], nx[c] // 256)[:count - 4]), 27)
             assert np.array_equal(nx_model[:, c], expected)
     # both the saturated and the exact range were exercised
     assert np.abs(ec_model[:, 0]).max() < (1 << 26) - 1
     assert (np.abs(ec_model) >= (1 << 26) - 1).any()
 
 
-def test_estimate_latency_is_four_windows():
+def test_estimate_latency_is_four_windows_behind_the_look_ahead():
     cfg = short_config(start=False)
     run = Run(cfg)
     head = np.zeros((4, 32), dtype=np.int64)
@@ -59,5 +67,6 @@ def test_estimate_latency_is_four_windows():
     tx[5][1] = 100
     run.run([[0] * 4] * 20, tx)
     ec = np.array(run.streams["ec"])
-    assert ec[9, 1] == 300
+    # t(5) meets tap 0 in the estimate of word 7, held in window 11
+    assert ec[11, 1] == 300
     assert np.count_nonzero(ec) == 1

@@ -99,7 +99,8 @@ def test_write_lands_two_windows_after_its_slot_and_is_adapted_from():
     assert taps[63] == value and taps[64] == value and taps[65] == value
     # The next update is read in window 65 and starts from the written value
     error = int(run.stream("e", 9)[65 - 9][0])
-    regressor = tx[65 - TX_AGE - 5][0]
+    # Line age 13 + 5 at the nominal offset, behind the two-word look-ahead
+    regressor = tx[65 - TX_AGE - 2 - 5][0]
     mu = 10
     assert taps[67] == value + ((error * regressor + (1 << (mu - 1))) >> mu)
 

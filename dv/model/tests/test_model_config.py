@@ -26,7 +26,7 @@ RESETS = documented_resets()
 
 
 def test_register_map_is_complete():
-    assert len(RESETS) == 57
+    assert len(RESETS) == 60
     for addr in range(0, 0x8000, 4):
         assert Config.is_mapped(addr) == (addr in RESETS), hex(addr)
 
@@ -64,7 +64,7 @@ def test_group_and_loop_fields_decode():
 
 def test_unmapped_error():
     cfg = Config()
-    for addr in (0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00BC, 0x0110, 0x010C, 0x7FFC):
+    for addr in (0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00BC, 0x011C, 0x7FFC):
         assert cfg.slverr(addr)
         assert cfg.write(addr, 0xFFFFFFFF) is False
         assert cfg.read(addr) == 0

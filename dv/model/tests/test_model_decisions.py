@@ -6,7 +6,7 @@ TAPS = 24
 
 
 def _retrain_run(seed):
-    # Data from window 9 (switch index 29), the alarm fires in window 70 and
+    # Data from window 9 (switch index 28), the alarm fires in window 70 and
     # retrains to FFE, so index 63 is the first one sliced in training again
     cfg = short_config(**{"0x58": 1, "0x4C": 256, "0xDC": 1 << 31 | 3 << 16 | 55, "0xE0": 0})
     freeze_all(cfg)
@@ -28,7 +28,7 @@ def test_history_holds_through_data_mode():
     s = run.stream("s", 8)
     soft = run.stream("soft", 9)
     mode = run.stream("mode", 9)
-    switch, resume = 29, 63
+    switch, resume = 28, 63
     assert mode[switch - 1].tolist() == [1] * 4 and mode[switch].tolist() == [2] * 4
     assert mode[resume - 1].tolist() == [2] * 4 and mode[resume].tolist() == [1] * 4
 

@@ -19,6 +19,8 @@ MAIN = 4
 PRECURSOR = 3
 # Canceller regressor age of tap 0: error latency 9 plus the main tap
 AGE = 9 + MAIN
+# Look-ahead of the transmit line, which reads two words back at the nominal offset
+AHEAD = 2
 
 
 def group_word(mu_acquire, mu_track, leak, start, freeze=False):
@@ -129,17 +131,17 @@ def test_partial_update_bit_exact(reduced):
             c = before[name]
             if name == "ec_head":
                 taps = np.nonzero(echo_phase[:head] == T % 4)[0]
-                reg = np.array([tx_at(p, T - AGE - taps) for p in range(4)])
+                reg = np.array([tx_at(p, T - AGE - AHEAD - taps) for p in range(4)])
                 mask = np.repeat(q[:, None], len(taps), axis=1)
                 step = rnd(e[:, None] * reg, mu)
             elif name == "ec_tail":
                 taps = np.nonzero(echo_phase[head:] == T % 4)[0]
-                reg = np.array([tx_at(p, T - AGE - head - taps) for p in range(4)])
+                reg = np.array([tx_at(p, T - AGE - AHEAD - head - taps) for p in range(4)])
                 mask = np.repeat(q[:, None], len(taps), axis=1)
                 step = rnd(e[:, None] * reg, mu)
             elif name == "next":
                 taps = np.nonzero(next_phase == T % 4)[0]
-                reg = np.array([tx_at(AGGRESSORS[k], T - AGE - taps) for k in range(12)])
+                reg = np.array([tx_at(AGGRESSORS[k], T - AGE - AHEAD - taps) for k in range(12)])
                 mask = np.repeat(q[VICTIMS][:, None], len(taps), axis=1)
                 step = rnd(e[VICTIMS][:, None] * reg, mu)
             elif name == "ffe":

@@ -98,7 +98,7 @@ def test_gain_blw_and_junction():
 
 
 def test_timing_loop():
-    run, cfg = _training_loops(**{"0x48": 0x0604_0610, "0x04": 0x21, "0xC0": 37})
+    run, cfg = _training_loops(**{"0x48": 0x0604_0610, "0x04": 0x21, "0xC0": 37, "0x114": 0})
     states = run.loops["state"]
     phi = run.loops["phi"]
     integ = run.loops["integ"]
@@ -115,7 +115,9 @@ def test_timing_loop():
             assert phi[T + 1] == (phi[T] + rs(ted, 4) + rs(integ[T], 8)) % (1 << 28)
             moved += 1
         else:
-            assert (phi[T + 1], integ[T + 1]) == (phi[T], integ[T])
+            # Slave role: the phase keeps turning at the integrator's frequency
+            assert integ[T + 1] == integ[T]
+            assert phi[T + 1] == (phi[T] + rs(integ[T], 8)) % (1 << 28)
         assert codes[T] == (phi[T] >> 14) & 1023
     assert moved > 300
     assert len(set(codes)) > 5
@@ -124,7 +126,8 @@ def test_timing_loop():
 def test_timing_loop_data_mode():
     # Reference pair 2, no hold, data from window 9 (switch index 29) with random
     # precoder taps, so the rebuilt x and the unreduced decision v part ways
-    cfg = short_config(**{"0x48": 0x0604_0610, "0x04": 0x21, "0xC0": 37, "0xEC": 0})
+    cfg = short_config(**{"0x48": 0x0604_0610, "0x04": 0x21, "0xC0": 37, "0xEC": 0,
+                          "0x114": 0})
     freeze_all(cfg)
     run = Run(cfg)
     rng = np.random.default_rng(8)
@@ -157,7 +160,8 @@ def test_timing_loop_data_mode():
                 data += 1
                 differs += int(ted != old)
         else:
-            assert (phi[T + 1], integ[T + 1]) == (phi[T], integ[T]), T
+            assert integ[T + 1] == integ[T], T
+            assert phi[T + 1] == (phi[T] + rs(integ[T], 8)) % (1 << 28), T
     assert data > 300
     assert differs > 250
     # The rebuilt x leaves the precoder's range, v stays within the slicer's

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from master_drive import Steered, idle_groups, main_tap_model, master_config
+from master_drive import Steered, frozen, main_tap_model, master_config
 from model_drive import Run
 
 SKEW = (0, 12, 5, 3)
@@ -25,20 +25,6 @@ def rs(v, s):
     return magnitude if v >= 0 else -magnitude
 
 
-def frozen(reduced=True, keep_coefficients=True, seed=9, **writes):
-    cfg = master_config(**writes)
-    idle_groups(cfg)
-    steered = Steered(cfg, reduced=reduced, keep_coefficients=keep_coefficients)
-    rng = np.random.default_rng(seed)
-    size = steered.model.size
-    steered.model.set_coefficients(
-        ec_head=rng.integers(-(1 << 25), 1 << 25, (4, size.ec_head)),
-        ec_tail=rng.integers(-(1 << 19), 1 << 19, (4, size.ec_tail)),
-        next=rng.integers(-(1 << 21), 1 << 21, (12, size.next_taps)))
-    if keep_coefficients:
-        steered.run.coefficients = [steered.model.coefficients()]
-    return steered
-
 
 def line(coefficients):
     return np.concatenate((coefficients["ec_head"], coefficients["ec_tail"]), axis=1)
@@ -53,56 +39,13 @@ def test_crossing_events_and_phase_code():
     steered.hold(10)
     codes = [out.phase_code for out in steered.run.out]
     C, D = backward.window, forward.window
-    assert (backward.forward, backward.restore) == (False, False)
-    assert (forward.forward, forward.restore) == (True, True)
+    assert not backward.forward and forward.forward
     assert codes[C - 1] == 0 and codes[C:D] == [1023] * (D - C) and codes[D] == 0
     # The hold counter keeps the code for 18 windows after the crossing
     assert D - C == 19
     realign = [out.realign for out in steered.run.out]
     assert [T for T, r in enumerate(realign) if r is not None] == [C, D]
     assert steered.model.cfg.read(0xA4) == codes[-1]
-
-
-def test_canceller_shift_back_and_forth():
-    steered = frozen(reduced=False)
-    steered.hold(6)
-    backward = steered.cross(False)
-    steered.hold(10)
-    forward = steered.cross(True)
-    steered.hold(10)
-    held = steered.run.coefficients
-    S1, S2 = backward.shift_window, forward.shift_window
-    original = line(held[0])
-    H = 32
-    expected = np.zeros_like(original)
-    expected[:, :-1] = original[:, 1:]
-    expected[:, H - 1] = original[:, H] * 4
-    near = held[0]["next"]
-    expected_near = np.zeros_like(near)
-    expected_near[:, :-1] = near[:, 1:]
-    for T, coefficients in enumerate(held[:len(steered.run.out)]):
-        want = expected if S1 <= T < S2 else original
-        want_near = expected_near if S1 <= T < S2 else near
-        assert (line(coefficients) == want).all(), T
-        assert (coefficients["next"] == want_near).all(), T
-
-
-def test_two_forward_shifts_fill_zero():
-    steered = frozen()
-    steered.walk_to_code(1023, True)
-    first = steered.cross(True)
-    steered.walk_to_code(1023, True)
-    second = steered.cross(True)
-    steered.hold(6)
-    assert not first.restore and not second.restore
-    held = steered.run.coefficients
-    original = line(held[0])
-    after = line(held[second.shift_window])
-    assert (after[:, :2] == 0).all() and (after[:, 2:8] == original[:, :6]).all()
-    assert (after[:, 8] == [sat(int(v) >> 2, 20) for v in original[:, 6]]).all()
-    assert (after[:, 9] == [sat(int(v) >> 2, 20) for v in original[:, 7]]).all()
-    assert (after[:, 10:] == original[:, 8:-2]).all()
-    assert (held[second.shift_window - 1]["next"][:, 1:] == held[0]["next"][:, :-1]).all()
 
 
 @pytest.fixture(scope="module", params=(4, 6))
@@ -171,7 +114,7 @@ def test_monitor_skips_the_block(main_tap):
     assert skipped > 10 and counted > 10
 
 
-def test_window_writes_straddling_the_shift_are_carried():
+def test_window_writes_straddling_the_move_are_carried():
     steered = frozen()
     steered.hold(6)
     event = steered.cross(False)
@@ -197,11 +140,11 @@ def test_window_writes_straddling_the_shift_are_carried():
     assert read.slot_cycle == 3 * (C + 2)
     assert read.rdata == int(line(held[C + 2])[1, first]) & 0xFFFF_FFFF
 
+    # No coefficient moves with the line, so every tap keeps its register up to the write
     original = line(held[0])
     checks = ((first, early, C + 8), (second, late, C + 9), (third, plain, C + 6))
     for tap, access, visible in checks:
-        shifted = int(original[0, tap + 1])
-        assert line(held[visible - 1])[0, tap] == shifted, tap
+        assert line(held[visible - 1])[0, tap] == int(original[0, tap]), tap
         assert line(held[visible])[0, tap] == access.wdata, tap
 
 
@@ -210,10 +153,11 @@ def test_acquisition_holds_the_integrator():
     steered.hold(80)
     acquired = [out.phase_acquired for out in steered.run.out]
     integ = steered.run.loops["integ"]
-    # Enabled from window 3 with d = 0, so the count reaches 20 in window 23
-    assert acquired.index(1) == 23 and all(acquired[23:])
-    assert integ[23] != integ[12]
-    assert set(integ[23:]) == {integ[23]}
+    # The loop runs from window 9, whose reference-pair error (index 0) is the
+    # first qualified one, and d stays 0, so the count reaches 20 in window 29
+    assert acquired.index(1) == 29 and all(acquired[29:])
+    assert integ[29] != integ[12]
+    assert set(integ[29:]) == {integ[29]}
     assert steered.model.cfg.read(0x08) >> 7 & 1 == 1
 
 
@@ -232,12 +176,14 @@ def test_slave_role_has_no_follower():
     assert steered.model.cfg.read(0x08) >> 7 & 1 == 0
 
 
-def test_restart_clears_the_follower_and_the_restore():
+def test_restart_clears_the_follower_and_walks_the_line_back():
     cfg = master_config(acquire=4, **{"0x1C": 1200, "0xD8": 1})
     steered = Steered(cfg)
     steered.walk_to_code(1023, True)
     forward = steered.cross(True)
-    steered.hold(10)
+    # The realignment keeps Q low up to S + 40, and acquisition counts only
+    # the windows in which the loop runs
+    steered.hold(60)
     assert steered.run.out[-1].phase_acquired == 1
     while steered.model.state != 1:
         steered.hold(1)
@@ -252,14 +198,20 @@ def test_restart_clears_the_follower_and_the_restore():
     assert steered.model.follower.position == 0
     enabled = steered.window
     backward = steered.cross(False)
+    steered.hold(6)
     # The restart loaded the hold with 18, and it only counts down in enabled windows
     assert backward.window == enabled + 19
-    assert forward.forward and not forward.restore
-    assert not backward.forward and not backward.restore
+    assert forward.forward and not backward.forward
+    # The line follows the forward crossing, then walks back from window W + 5
+    offsets = [o.debug["line_offset"] for o in steered.run.out]
+    assert offsets[forward.shift_window - 1] == 0 and offsets[forward.shift_window] == 1
+    assert set(offsets[forward.shift_window:W + 5]) == {1}
+    assert set(offsets[W + 5:backward.shift_window]) == {0}
+    assert offsets[backward.shift_window] == -1
 
 
 @pytest.mark.parametrize("early", [0, 1])
-def test_shift_lands_before_the_restart_clear(early):
+def test_line_move_next_to_the_restart_clear(early):
     # FFE 3..32, NEXT 33, DFE 34, failed export check, restart window 35
     steered = frozen(**{"0x1C": 30, "0xD8": 1})
     steered.hold(34 - early)
@@ -271,10 +223,9 @@ def test_shift_lands_before_the_restart_clear(early):
     assert event.window == 35 - early and not event.forward
     held = steered.run.coefficients
     S = event.shift_window
-    before, after = line(held[S - 1]), line(held[S])
-    assert (after[:, :-1] == np.concatenate((before[:, 1:8], before[:, 8:9] * 4,
-                                             before[:, 9:]), axis=1)).all()
-    assert (held[S]["next"][:, :-1] == held[S - 1]["next"][:, 1:]).all()
+    # The move leaves every register where it is
+    for group in ("ec_head", "ec_tail", "next"):
+        assert (held[S][group] == held[0][group]).all()
     # Clear round 40..43, every canceller tap reads 0 from window 45
     assert line(held[44]).any() and not line(held[45]).any()
     assert not held[45]["next"].any()
@@ -337,7 +288,9 @@ FORCED = (20, 80)
 
 def run_loop(master, deadband=3, windows=140):
     """Lets the loop run on its own with the integrator forced far out at two points."""
-    run = Run(master_config(deadband=deadband, master=master), reduced=True)
+    # The slave run keeps the gears off, so TED_KP and TED_KI apply throughout
+    writes = {} if master else {"0x114": 0}
+    run = Run(master_config(deadband=deadband, master=master, **writes), reduced=True)
     model = run.model
     rng = np.random.default_rng(17)
     positions = []
@@ -356,7 +309,9 @@ def expected_loop(run, T, positions, master, deadband):
     ted = run.out[T].debug["ted"]
     running = 3 <= run.loops["state"][T] <= 7 and run.loops["q"][T][cfg.ref_pair]
     if not running:
-        return phi, integ, False
+        # The slave role's phase keeps turning at the integrator's frequency
+        turned = phi if master else (phi + rs(integ, 8)) % (1 << 28)
+        return turned, integ, False
     following = (phi + rs(ted, cfg.ted_kp) + rs(integ, 8)) % (1 << 28)
     integ_next = min(max(integ + rs(ted, cfg.ted_ki), -(1 << 31)), (1 << 31) - 1)
     if not master:
@@ -414,8 +369,26 @@ def test_follower_tracks_a_held_loop():
         run.step(rng.integers(-300, 300, 4).tolist(), rng.integers(-512, 512, 4).tolist())
     phi = run.loops["phi"]
     jumps = [T for T in range(1, 300) if phi[T] != phi[T - 1]]
-    assert len(jumps) >= 3 and all((phi[T] - phi[T - 1]) % (1 << 28) == 1 << 23 for T in jumps)
-    # From the first jump on, phi stays ahead and the follower steps up one code per window
+    # Each step flips bit 23, so phi alternates between two codes and keeps its whole symbols
+    assert len(jumps) >= 4 and all(phi[T] ^ phi[T - 1] == 1 << 23 for T in jumps)
+    assert set(phi[T] for T in jumps) == {1 << 23, 0}
+    # The follower walks one code per window towards u and stops inside the deadband
     first = jumps[0]
     assert positions[:first + 1] == [0] * (first + 1)
-    assert positions[first + 1:] == list(range(1, 300 - first))
+    for T in range(first, 299):
+        d = (phi[T] >> 14) - positions[T]
+        expected = positions[T] + (1 if d > 2 else -1 if d < -2 else 0)
+        assert positions[T + 1] == expected, T
+    assert max(positions) > 30 and positions[-1] < 1024
+
+
+def test_a_held_loop_is_never_acquired():
+    # TED_HOLD.LEVEL 1 asks for an MSE under 2, and the random words keep the
+    # reference pair's MSE far above that once AGC and echo have run, so the
+    # loop is enabled but never released
+    steered = Steered(master_config(acquire=8, **{"0xEC": 1, "0x14": 100, "0x18": 100}))
+    steered.hold(400)
+    assert steered.model.state >= 3
+    assert not steered.model.timing.released
+    assert all(out.phase_acquired == 0 for out in steered.run.out)
+    assert steered.model.cfg.read(0x08) >> 7 & 1 == 0

@@ -45,7 +45,7 @@ def test_data_switch_and_rebuild():
     streams = {k: np.array(run.streams[k]) for k in ("e", "v", "x", "soft", "dec", "mode", "qualify")}
     data_seen = [0] * 4
     for p in range(4):
-        start = announce + 32 - 11 - SKEW[p]
+        start = announce + 32 - 12 - SKEW[p]
         x_hist = [int(streams["x"][n + 9, p]) for n in range(start - 24, start)]
         for n in range(start - 30, len(states) - 9):
             mode = streams["mode"][n + 9, p]
@@ -71,14 +71,14 @@ def test_deskew_map_and_polarity():
     run = data_run()
     soft = np.array(run.streams["soft"])    # window W holds index W - 9
     dec = np.array(run.streams["dec"])
-    first = 11 + max(SKEW)
+    first = 12 + max(SKEW)
     for T, out in enumerate(run.out):
         assert out.rx_valid == (T >= first)
         if T < first:
             assert out.rx_soft == [0] * 4 and out.rx_dec == [0] * 4
             continue
         for lane, p in enumerate(PAIR_MAP):
-            n = T - 11 - SKEW[p]
+            n = T - 12 - SKEW[p]
             value, level = int(soft[n + 9, p]), int(dec[n + 9, p])
             if POLARITY[lane]:
                 value, level = min(-value, 8191), -level

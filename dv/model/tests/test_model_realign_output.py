@@ -104,7 +104,7 @@ def check_streams(steered, skew, pair_map, polarity, events):
     seen = seen_streams(steered)
     for lane in range(4):
         # The newest indices are still in the FIFOs
-        assert len(seen[lane]) >= len(expected[lane]) - 14
+        assert len(seen[lane]) >= len(expected[lane]) - 15
         assert seen[lane] == expected[lane][:len(seen[lane])], lane
         assert sum(symbol[2] for symbol in seen[lane]) == sum(not e.forward for e in events)
 
@@ -123,25 +123,25 @@ def test_backward_realignment_adds_a_placeholder_and_a_second_read(main_tap):
     check_streams(steered, SKEW, PAIR_MAP, POLARITY, [event])
     S = event.shift_window
     counts = [len(out.rx_symbols) for out in steered.run.out]
-    first = 11 + max(SKEW)
+    first = 12 + max(SKEW)
     assert counts[:first] == [0] * first
     # Index n_w is held in window S + 9 + M and written at the edge that ends it
     assert [T for T in range(first, len(counts)) if counts[T] != 1] == [S + 10 + M]
     out = steered.run.out[S + 10 + M]
     assert out.rx_valid and out.rx_second_valid
-    # The slot-0 read keeps its latency n + 11 + d_p for the new index and after
+    # The slot-0 read keeps its latency n + 12 + d_p for the new index and after
     soft = steered.run.stream("soft", 9)
     for T in (S + 30, S + 40):
         for lane, p in enumerate(PAIR_MAP):
-            value = int(soft[T - 11 - SKEW[p], p])
+            value = int(soft[T - 12 - SKEW[p], p])
             if POLARITY[lane]:
                 value = min(-value, 8191)
             assert steered.run.out[T].rx_soft[lane] == value
-    # The placeholder of each lane comes out after its own depth
+    # The placeholder of each lane comes out after its own depth SKEW + 1
     for lane, p in enumerate(PAIR_MAP):
         erased = [(T, slot) for T, out in enumerate(steered.run.out)
                   for slot, symbol in enumerate(out.rx_symbols) if symbol[2][lane]]
-        assert erased == [(S + 10 + M, 1)] if SKEW[p] == 0 else [(S + 10 + M + SKEW[p], 0)], lane
+        assert erased == [(S + 11 + M + SKEW[p], 0)], lane
 
 
 def test_forward_realignment_leaves_a_bubble(main_tap):
@@ -153,7 +153,7 @@ def test_forward_realignment_leaves_a_bubble(main_tap):
     check_streams(steered, SKEW, PAIR_MAP, POLARITY, [event])
     S = event.shift_window
     counts = [len(out.rx_symbols) for out in steered.run.out]
-    first = 11 + max(SKEW)
+    first = 12 + max(SKEW)
     assert [T for T in range(first, len(counts)) if counts[T] != 1] == [S + 11 + M]
     bubble = steered.run.out[S + 11 + M]
     before = steered.run.out[S + 10 + M]
@@ -168,14 +168,14 @@ def test_two_backward_realignments_never_overflow():
     peak = []
     while steered.model.follower.code != 0:
         steered.step(steered.model.follower.position - 3)
-        peak.append(max(u - d for u, d in zip(steered.model.output_side.unread, SKEW)))
+        peak.append(max(u - d - 1 for u, d in zip(steered.model.output_side.unread, SKEW)))
     second = steered.cross(False)
     for _ in range(60):
         steered.hold(1)
-        peak.append(max(u - d for u, d in zip(steered.model.output_side.unread, SKEW)))
-    assert not second.restore
+        peak.append(max(u - d - 1 for u, d in zip(steered.model.output_side.unread, SKEW)))
+    assert not first.forward and not second.forward
     check_streams(steered, SKEW, PAIR_MAP, POLARITY, [first, second])
-    # After a window edge a FIFO holds d_p + 1 entries, d_p + 2 only until slot 0 ends
+    # After a window edge a FIFO holds D_p + 1 entries, D_p + 2 only until slot 0 ends
     assert max(peak) == 1
     counts = [len(out.rx_symbols) for out in steered.run.out]
     assert [T for T in range(30, len(counts)) if counts[T] != 1] == [
@@ -194,11 +194,12 @@ def test_maximum_skew_swapped_pairs_through_data_and_a_realignment():
     modes = steered.run.stream("mode", 9)
     S = event.shift_window
     assert (modes[S:S + 20] == 2).all()
-    # Lane 0 carries the deep pair, so its placeholder comes 12 windows after the others
+    # Lane 0 carries the deep pair, so its placeholder comes 12 windows after the others,
+    # which sit at depth 1
     placeholders = {}
     for T, out in enumerate(steered.run.out):
         for slot, (_, _, erasure) in enumerate(out.rx_symbols):
             for lane in range(4):
                 if erasure[lane]:
                     placeholders[lane] = (T, slot)
-    assert placeholders == {0: (S + 26, 0), 1: (S + 14, 1), 2: (S + 14, 1), 3: (S + 14, 1)}
+    assert placeholders == {0: (S + 27, 0), 1: (S + 15, 0), 2: (S + 15, 0), 3: (S + 15, 0)}

@@ -58,19 +58,19 @@ def test_read_only_status_registers_ignore_writes():
         assert cfg.read(addr) == before
 
 
-def test_irq_enable_and_w1c_cover_nine_bits():
+def test_irq_enable_and_w1c_cover_ten_bits():
     cfg = Config()
     cfg.write(0x10, 0xFFFFFFFF)
-    assert cfg.read(0x10) == 0x1FF
+    assert cfg.read(0x10) == 0x3FF
     cfg.raise_irq(0xFFFF)
-    assert cfg.read(0x0C) == 0x1FF and cfg.irq == 1
+    assert cfg.read(0x0C) == 0x3FF and cfg.irq == 1
     cfg.write(0x0C, 0x0FF)
-    assert cfg.read(0x0C) == 0x100 and cfg.irq == 1
+    assert cfg.read(0x0C) == 0x300 and cfg.irq == 1
     cfg.write(0x10, 0x0FF)
     assert cfg.irq == 0
-    cfg.write(0x0C, 0x100, strobe=0b0001)
-    assert cfg.read(0x0C) == 0x100
-    cfg.write(0x0C, 0x100, strobe=0b0010)
+    cfg.write(0x0C, 0x300, strobe=0b0001)
+    assert cfg.read(0x0C) == 0x300
+    cfg.write(0x0C, 0x300, strobe=0b0010)
     assert cfg.read(0x0C) == 0
 
 

@@ -54,9 +54,12 @@ def test_training_phase_needs_every_pair_below_threshold():
 
 
 def _restart_config(**writes):
-    loops = {"0x48": 0x0E0C_0610, "0x50": 0x0180_0300}
-    cfg = short_config(agc=256, echo=2, ffe=2, nxt=2, dfe=2,
-                       **{hex(MSE_THRESH_DATA): 100, "0x4C": 200}, **loops, **writes)
+    # The export check needs a DFE phase of S = 2^(0 + 2) = 4 windows. The average is
+    # then the last squared error, far above the timing hold level, so the loop runs
+    # without a hold.
+    loops = {"0x48": 0x0E0C_0610, "0x50": 0x0180_0300, "0xEC": 0}
+    cfg = short_config(agc=256, echo=1, ffe=1, nxt=2, dfe=4,
+                       **{hex(MSE_THRESH_DATA): 100, "0x4C": 200, "0x58": 0}, **loops, **writes)
     return cfg
 
 
@@ -67,8 +70,8 @@ def test_failed_export_check_restarts_from_agc():
     count = 600
     run.run([ZERO] * count, [ZERO] * count)
     states = [o.seq_state for o in run.out]
-    # AGC 1..256, echo 257..258, FFE 259..260, NEXT 261..262, DFE 263..264, restart window 265
-    assert states[256:266] == [1, 2, 2, 3, 3, 4, 4, 5, 5, 1]
+    # AGC 1..256, echo 257, FFE 258, NEXT 259..260, DFE 261..264, restart window 265
+    assert states[256:266] == [1, 2, 3, 4, 4, 5, 5, 5, 5, 1]
     assert states[266:521] == [1] * 255 and states[521] == 2
     assert [o.irq for o in run.out[264:267]] == [0, 1, 1]
     assert [T for T in range(count) if run.out[T].debug["restart"]] == [265, 529]
@@ -90,15 +93,16 @@ def test_failed_export_check_restarts_from_agc():
 
 
 def test_restart_counter_and_interrupt():
-    cfg = short_config(agc=1, echo=1, ffe=10, nxt=1, dfe=1, **{hex(MSE_THRESH_DATA): 1})
+    cfg = short_config(agc=1, echo=1, ffe=7, nxt=1, dfe=4,
+                       **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
     model = RefModel(cfg)
     restarts, status = [], []
     for T in range(50):
         model.step(ZERO, ZERO)
         restarts.append(cfg.read(0xE8))
         status.append(cfg.read(0x0C))
-    # AGC 1, echo 2, FFE 3..12, NEXT 13, DFE 14, restart windows 15, 29 and 43.
-    # Training errors of -512 make the MSE 256 at the check.
+    # AGC 1, echo 2, FFE 3..9, NEXT 10, DFE 11..14, restart windows 15, 29 and 43.
+    # With MSE_SHIFT 0 the MSE at the check is the last training error squared.
     assert restarts[:30] == [0] * 15 + [1] * 14 + [2]
     assert status[14] & 1 << 6 == 0 and status[15] & 1 << 6
     assert restarts[-1] == 3
@@ -166,11 +170,12 @@ def test_window_write_owns_its_slot_in_the_clear_round():
 
 
 def test_a_restart_inside_a_clear_round_keeps_that_round():
-    # One-window phases and a failing export check restart every five windows, so the
-    # next restart is decided before the clear round of the previous one ends. MSE_SHIFT
-    # 0 makes the MSE the last squared error, and the start waits for the first training
-    # error. Zero input leaves every tap but the DFE's where it was loaded.
-    cfg = short_config(start=False, **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
+    # One-window phases, a DFE phase of S = 4 windows and a failing export check restart
+    # every eight windows, so the next restart is decided before the clear round of the
+    # previous one ends. MSE_SHIFT 0 makes the MSE the last squared error, and the start
+    # waits for the first training error. Zero input leaves every tap but the DFE's where
+    # it was loaded.
+    cfg = short_config(start=False, dfe=4, **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
     run = Run(cfg, keep_coefficients=True)
     model = run.model
     rng = np.random.default_rng(5)

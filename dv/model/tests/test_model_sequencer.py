@@ -50,7 +50,7 @@ def test_export_data_quiet_refresh():
     assert states[7:11] == [6, 6, 6, 7]
     assert states[15:24] == [7, 8, 8, 8, 9, 9, 9, 7, 7]
     assert [o.tx_mode for o in run.out][9:12] == [1, 2, 2]
-    assert run.model.switch_index == [9 + 21] * 4
+    assert run.model.switch_index == [9 + 20] * 4
 
 
 def test_status_register_and_irq():
@@ -62,11 +62,12 @@ def test_status_register_and_irq():
         out = model.step(ZERO, ZERO, data_start=int(T == 7))
         irq.append(out.irq)
         if T == 6:
-            assert cfg.read(0x08) == 6 | 1 << 4 | 1 << 5
+            # The alignment is final from the window after the first DFE window
+            assert cfg.read(0x08) == 6 | 1 << 4 | 1 << 5 | 1 << 11
             # export entered, and the state changed
             assert cfg.read(0x0C) == 1 | 8
             cfg.write(0x0C, 1 | 8)
-    assert cfg.read(0x08) == 7 | 1 << 5 | 1 << 6
+    assert cfg.read(0x08) == 7 | 1 << 5 | 1 << 6 | 1 << 11
     assert cfg.read(0x0C) == 2 | 8
     assert irq[:6] == [0] * 6 and irq[6] == 1 and irq[7] == 0 and irq[8] == 1
 

@@ -15,6 +15,8 @@ WORD = 256
 WINDOWS = 8000
 # One tap per pair: (pair, tap, echo gain in ADC LSB per TX LSB)
 ECHOES = ((0, 6, 0.5), (1, 16, 0.1), (2, 31, -0.2), (3, 0, 0.25))
+# Tap j meets the word two symbols older than j at the nominal line offset
+AHEAD = 2
 
 
 def stated_target(tap, gain):
@@ -63,7 +65,7 @@ def test_head_and_tail_follow_the_lms_theory(head_mu):
     model = RefModel(cfg, reduced=True)
     rng = np.random.default_rng(5)
     words = rng.choice([-WORD, WORD], size=(WINDOWS, 4))
-    delay = {pair: tap for pair, tap, _ in ECHOES}
+    delay = {pair: tap + AHEAD for pair, tap, _ in ECHOES}
     scale = {pair: gain for pair, _, gain in ECHOES}
 
     trace = {pair: [] for pair in delay}

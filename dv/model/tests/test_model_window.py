@@ -45,7 +45,11 @@ def test_quiet_and_refresh_hold_every_loop():
     for T in quiet:
         assert not np.any(run.loops["q"][T])
         if T + 1 in quiet:
-            assert run.loops["phi"][T + 1] == run.loops["phi"][T]
+            # The slave role's flywheel keeps turning the phase by the held integrator
+            integ = run.loops["integ"][T]
+            turn = (integ + (1 << 7) - (integ < 0)) >> 8
+            assert run.loops["integ"][T + 1] == integ
+            assert run.loops["phi"][T + 1] == (run.loops["phi"][T] + turn) % (1 << 28)
             assert run.loops["gain_acc"][T + 1].tolist() == run.loops["gain_acc"][T].tolist()
             assert run.loops["blw_acc"][T + 1].tolist() == run.loops["blw_acc"][T].tolist()
             assert run.loops["mse_acc"][T + 1].tolist() == run.loops["mse_acc"][T].tolist()

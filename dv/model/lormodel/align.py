@@ -1,0 +1,178 @@
+"""Per-pair symbol alignment: the first-precursor check and the FFE move it decides."""
+
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+from .slots import FFE_MAIN, PAIRS
+
+ALIGN_MIN = -1
+ALIGN_MAX = 1
+# Thresholds are in sixteenths of the main tap, 4096 / 16 stated LSB
+LEVEL_UNIT = 256
+SETTLE_UNIT = 256
+SETTLE_MAX = 0xFFFF
+COUNT_MAX = 0xFFFF
+
+# Windows counted from the window T_d in which the check decides a move
+MOVE_DELAY = 3
+BLOCK_FIRST = 1
+BLOCK_LAST = 29
+CARRY_FIRST = 1
+CARRY_LAST = 2
+
+# Sequencer states of the check and of the final choice
+STATE_FFE = 3
+STATE_NEXT = 4
+STATE_DFE = 5
+STATE_REFRESH = 9
+
+
+@dataclass(frozen=True)
+class Move:
+    """A move of one pair's FFE by one tap, decided in window `decided`."""
+    decided: int
+    pair: int
+    step: int
+
+    @property
+    def window(self):
+        """First window whose lanes read the moved coefficients."""
+        return self.decided + MOVE_DELAY
+
+    def blocks(self, T):
+        return self.decided + BLOCK_FIRST <= T <= self.decided + BLOCK_LAST
+
+    def carries(self, T):
+        return self.decided + CARRY_FIRST <= T <= self.decided + CARRY_LAST
+
+    def in_flight(self, T):
+        return self.decided < T < self.window
+
+    def over(self, T):
+        return T > self.decided + BLOCK_LAST
+
+
+@dataclass(frozen=True)
+class AlignSettings:
+    enable: bool
+    minus: int
+    plus: int
+    dwell: int
+    settle: int
+    level: int = 0
+
+
+def move_taps(row, step, main_value):
+    """One pair's FFE registers after a move, the main tap keeping its value.
+
+    A move by +1 delays the whole filter by one index: tap k takes tap k - 1,
+    so the old main value lands in tap M + 1, tap 0 takes 0 and the old
+    first precursor is dropped. A move by -1 cannot advance the filter, since
+    the main tap cannot follow, so the precursor taps take 0 and every
+    postcursor tap takes its successor, with the last tap taking 0.
+    """
+    moved = np.zeros_like(row)
+    if step > 0:
+        moved[1:] = row[:-1]
+    else:
+        moved[FFE_MAIN + 1:-1] = row[FFE_MAIN + 2:]
+    moved[FFE_MAIN] = main_value
+    return moved
+
+
+def move_feedback(row, step, cursor_value):
+    """One pair's DFE registers after a move.
+
+    A move by +1 delays the filter output by one index, so the taps stay.
+    After a move by -1 the old cursor is the first postcursor, so tap 1
+    takes the training level and tap k takes tap k - 1.
+    """
+    if step > 0:
+        return row.copy()
+    moved = np.zeros_like(row)
+    moved[1:] = row[:-1]
+    moved[0] = cursor_value
+    return moved
+
+
+def precursor_step(precursor, align, settings):
+    """Direction the first precursor asks for, 0 when it asks for none."""
+    if settings.minus and precursor <= -settings.minus * LEVEL_UNIT and align > ALIGN_MIN:
+        return -1
+    if settings.plus and precursor >= settings.plus * LEVEL_UNIT and align < ALIGN_MAX:
+        return 1
+    return 0
+
+
+class Aligner:
+    """Alignment a_p, the dwell counters, the settle counter and ALIGN_DONE."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.align = (0,) * PAIRS
+        self.done = False
+        self.count = [0] * PAIRS
+        self.settle = 0
+        self.moves = []
+        self.decisions = []
+
+    def blocks(self, pair, T):
+        return any(move.pair == pair and move.blocks(T) for move in self.moves)
+
+    def carries(self, T):
+        return any(move.carries(T) for move in self.moves)
+
+    def due(self, T):
+        """Moves whose moved set the lanes read from window T."""
+        return [move for move in self.moves if move.window == T]
+
+    def land(self, T):
+        """a_p held in window T + 1, after the move edges at the end of window T."""
+        align = list(self.align)
+        for move in self.due(T + 1):
+            align[move.pair] += move.step
+        self.align = tuple(align)
+
+    def check(self, T, settings, state, ref_pair, settled, precursor, mse):
+        """Check of window T on the values held in it. Returns the moves decided."""
+        decided = []
+        training = state in (STATE_FFE, STATE_NEXT)
+        for p in range(PAIRS):
+            quiet = settings.level == 0 or mse[p] < 1 << settings.level
+            active = (settings.enable and p != ref_pair and training and settled and quiet
+                      and not self.done and not self.blocks(p, T))
+            step = precursor_step(precursor[p], self.align[p], settings) if active else 0
+            if not step:
+                self.count[p] = 0
+            elif self.count[p] + 1 >= 1 << settings.dwell:
+                self.count[p] = 0
+                decided.append(Move(T, p, step))
+            else:
+                self.count[p] = min(self.count[p] + 1, COUNT_MAX)
+        self.moves.extend(decided)
+        self.decisions.extend(decided)
+        return decided
+
+    def advance(self, T, state, counting):
+        """Settle counter and ALIGN_DONE held in window T + 1."""
+        if counting:
+            self.settle = min(self.settle + 1, SETTLE_MAX)
+        flying = any(move.in_flight(T) for move in self.moves)
+        if STATE_DFE <= state <= STATE_REFRESH and not flying:
+            self.done = True
+        self.moves = [move for move in self.moves if not move.over(T)]
+
+    def restart(self, W):
+        """Start-up restart in window W: a_p, the counters and the done bit clear at its end.
+
+        A move whose edge is the end of W or later is dropped. Its block keeps
+        running, so the write-backs it skipped stay skipped.
+        """
+        self.align = (0,) * PAIRS
+        self.done = False
+        self.count = [0] * PAIRS
+        self.settle = 0
+        self.moves = [move if move.window <= W else replace(move, step=0) for move in self.moves]
