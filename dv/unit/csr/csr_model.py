@@ -6,13 +6,13 @@ SEQ_EXPORT = 6
 SEQ_DATA = 7
 SEQ_QUIET = 8
 SEQ_REFRESH = 9
-IRQ_BITS = 9
+IRQ_BITS = 10
 IRQ_CLIP = 2
 
 # Read-write registers: address, stored bits, reset value
 RW_REGS = {
     0x0004: (0x0000_0037, 0),                 # CTRL
-    0x0010: (0x0000_01FF, 0),                 # IRQ_ENABLE
+    0x0010: (0x0000_03FF, 0),                 # IRQ_ENABLE
     0x0014: (0x000F_FFFF, 8192),              # DURATION_AGC
     0x0018: (0x000F_FFFF, 60000),             # DURATION_ECHO
     0x001C: (0x000F_FFFF, 100000),            # DURATION_FFE
@@ -25,7 +25,7 @@ RW_REGS = {
     0x003C: (0x8F1F_1F1F, 0x0300_0C09),       # GROUP_FFE
     0x0040: (0x8F1F_1F1F, 0x0300_0100),       # GROUP_DFE
     0x0044: (0x000F_0F0F, 0x0003_0303),       # LOOP_START
-    0x0048: (0x1F1F_1F1F, 0x0C03_060A),       # LOOP_GAIN
+    0x0048: (0x1F1F_1F1F, 0x0A03_060A),       # LOOP_GAIN
     0x004C: (0x0000_FFFF, 128),               # GAIN_INIT
     0x0050: (0x07FF_07FF, 0x0100_0200),       # AGC
     0x0054: (0x3FFF_00FF, 0x0000_0010),       # IMPULSE
@@ -36,16 +36,20 @@ RW_REGS = {
     0x00C4: (0x0000_FFFF, 0x1000),            # TED_ACQUIRE
     0x00EC: (0xFFFF_001F, 0x2000_000F),       # TED_HOLD
     0x00C8: (0xFFFF_FFFF, 0),                 # MSE_THRESH_ECHO
-    0x00CC: (0xFFFF_FFFF, 0),                 # MSE_THRESH_FFE
-    0x00D0: (0xFFFF_FFFF, 0),                 # MSE_THRESH_NEXT
-    0x00D4: (0xFFFF_FFFF, 0),                 # MSE_THRESH_DFE
-    0x00D8: (0xFFFF_FFFF, 0),                 # MSE_THRESH_DATA
+    0x00CC: (0xFFFF_FFFF, 50),                # MSE_THRESH_FFE
+    0x00D0: (0xFFFF_FFFF, 8),                 # MSE_THRESH_NEXT
+    0x00D4: (0xFFFF_FFFF, 8),                 # MSE_THRESH_DFE
+    0x00D8: (0xFFFF_FFFF, 1024),              # MSE_THRESH_DATA
     0x00DC: (0x800F_FFFF, 0),                 # ALARM_CTRL
     0x00E0: (0xFFFF_FFFF, 0),                 # ALARM_THRESH
     0x00E4: (0xFFFF_FF30, 0),                 # DIAG_CTRL, START reads 0
+    0x0110: (0xFF1F_FFF1, 0x1014_A680),       # ALIGN_CTRL
+    0x0114: (0xFFFF_1F1F, 0x0000_0000),       # TED_GEAR
 }
 
 CTRL = 0x0004
+ALIGN_CTRL = 0x0110
+TED_GEAR = 0x0114
 IRQ_STATUS = 0x000C
 IRQ_ENABLE = 0x0010
 DIAG_CTRL = 0x00E4
@@ -53,7 +57,8 @@ THRESH_ADDRS = [0x00C8, 0x00CC, 0x00D0, 0x00D4, 0x00D8]
 GROUP_ADDRS = [0x0030, 0x0034, 0x0038, 0x003C, 0x0040]
 
 ID_VALUE = 0x4C4F4543
-RO_ADDRS = ([0x0000, 0x0008, IRQ_STATUS, 0x00A0, 0x00A4, 0x00E8, 0x0100, 0x0104, 0x0108]
+ALIGN = 0x010C
+RO_ADDRS = ([0x0000, 0x0008, IRQ_STATUS, 0x00A0, 0x00A4, 0x00E8, 0x0100, 0x0104, 0x0108, ALIGN]
             + [0x0080 + 4 * p for p in range(NUM_PAIRS)]
             + [0x0090 + 4 * p for p in range(NUM_PAIRS)]
             + [0x00A8 + 4 * p for p in range(NUM_PAIRS)]
@@ -106,16 +111,28 @@ def cfg_word(regs, diag_start=0):
     fields += [(8, field(ted, 0, 8)), (8, field(ted, 8, 8)), (3, field(ted, 16, 3)),
                (16, field(regs[0x00C4], 0, 16)), (5, field(regs[0x00EC], 0, 5)),
                (16, field(regs[0x00EC], 16, 16))]
+    fields += [(5, field(regs[TED_GEAR], 0, 5)), (5, field(regs[TED_GEAR], 8, 5)),
+               (16, field(regs[TED_GEAR], 16, 16))]
     fields += [(32, regs[a]) for a in reversed(THRESH_ADDRS)]
     fields += [(1, field(alarm, 31, 1)), (4, field(alarm, 16, 4)), (16, field(alarm, 0, 16)),
                (32, regs[0x00E0])]
     fields += [(1, diag_start), (2, field(diag, 4, 2)), (8, field(diag, 8, 8)),
                (16, field(diag, 16, 16))]
+    align = regs[ALIGN_CTRL]
+    fields += [(8, field(align, 24, 8)), (5, field(align, 16, 5)), (4, field(align, 12, 4)),
+               (4, field(align, 8, 4)),
+               (4, field(align, 4, 4)), (1, field(align, 0, 1))]
     return pack(fields)
 
 
+# diag_start sits above DIAG_CTRL's fields and the ALIGN_CTRL fields
+ALIGN_CTRL_WIDTH = 26
+DIAG_START_BIT = ALIGN_CTRL_WIDTH + 16 + 8 + 2
+
+
 CFG_WIDTH = (1 + 1 + 2 + 16 + 8 + 4 + 16 + 20 + 22 + 8 + 14 + 4 + 5 * 20 + 6 * 20 + 12
-             + 8 + 8 + 3 + 16 + 5 + 16 + 5 * 32 + 1 + 4 + 16 + 32 + 1 + 2 + 8 + 16)
+             + 8 + 8 + 3 + 16 + 5 + 16 + 5 + 5 + 16 + 5 * 32 + 1 + 4 + 16 + 32 + 1 + 2 + 8 + 16
+             + ALIGN_CTRL_WIDTH)
 
 
 class Status:
@@ -139,6 +156,12 @@ class Status:
         self.diag_tap = 0
         self.diag_amplitude = 0
         self.diag_distance = 0
+        self.line_block = 0
+        self.freq_locked = 0
+        self.line_offset = 0
+        self.gear = 0
+        self.align_done = 0
+        self.align = [0] * NUM_PAIRS
 
     def word(self):
         fields = [(4, self.state), (1, self.export_ready)]
@@ -153,10 +176,14 @@ class Status:
         fields += [(16, self.snr[p]) for p in reversed(range(NUM_PAIRS))]
         fields += [(1, self.diag_busy), (8, self.diag_tap),
                    (18, self.diag_amplitude & 0x3FFFF), (24, self.diag_distance)]
+        fields += [(1, self.line_block), (1, self.freq_locked), (3, self.line_offset & 7),
+                   (4, self.gear), (1, self.align_done)]
+        fields += [(2, self.align[p] & 3) for p in reversed(range(NUM_PAIRS))]
         return pack(fields)
 
 
-STATUS_WIDTH = 4 + 1 + 24 + 10 + 128 + 64 + 64 + 64 + 1 + 4 + 32 + 64 + 1 + 8 + 18 + 24
+STATUS_WIDTH = (4 + 1 + 24 + 10 + 128 + 64 + 64 + 64 + 1 + 4 + 32 + 64 + 1 + 8 + 18 + 24
+                + 1 + 1 + 3 + 4 + 1 + 8)
 
 
 def strobe_mask(strobe):
@@ -229,13 +256,16 @@ class CsrModel:
             return (status.state | status.export_ready << 4 | dp_ready << 5
                     | int(status.state in (SEQ_DATA, SEQ_QUIET, SEQ_REFRESH)) << 6
                     | status.phase_acquired << 7 | status.diag_busy << 8
-                    | status.mse_alarm << 12)
+                    | status.line_block << 9 | status.freq_locked << 10
+                    | status.align_done << 11 | status.mse_alarm << 12)
         if word == IRQ_STATUS:
             return self.irq_status
         if word == 0x00A0:
             return sum(status.pga[p] << (8 * p) for p in range(NUM_PAIRS))
         if word == 0x00A4:
-            return status.phase
+            return status.phase | (status.line_offset & 7) << 16 | status.gear << 24
+        if word == ALIGN:
+            return sum((status.align[p] & 3) << (2 * p) for p in range(NUM_PAIRS))
         if word == 0x00E8:
             return status.restarts | status.retrains << 16
         if word == 0x0100:

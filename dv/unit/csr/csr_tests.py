@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from csr_model import (CFG_WIDTH, DIAG_CTRL, ID_VALUE, IRQ_BITS, IRQ_ENABLE, IRQ_STATUS, MAPPED,
+from csr_model import (CFG_WIDTH, DIAG_CTRL, DIAG_START_BIT, ID_VALUE, IRQ_BITS, IRQ_ENABLE, IRQ_STATUS, MAPPED,
                        NUM_PAIRS, RO_ADDRS, RW_REGS, STATUS_WIDTH, CsrModel, Response, Status,
                        cfg_word, strobe_mask, window_index_valid)
 
@@ -135,7 +135,7 @@ class Bench:
         if self.last_cfg is not None and seen["cfg"] != self.last_cfg:
             self.cfg_changes.append(self.cycle_count)
         self.last_cfg = seen["cfg"]
-        if (seen["cfg"] >> 26) & 1:
+        if (seen["cfg"] >> DIAG_START_BIT) & 1:
             self.diag_start_cycles.append(self.cycle_count)
 
         if rst is not None:
@@ -235,8 +235,8 @@ def expected_reset(addr):
     return table.get(addr, 0)
 
 
-HOLES = [0x002C, 0x005C, 0x0068, 0x006C, 0x0070, 0x0078, 0x007C, 0x00B8, 0x00BC, 0x010C,
-         0x0110, 0x0114, 0x7FFC]
+HOLES = [0x002C, 0x005C, 0x0068, 0x006C, 0x0070, 0x0078, 0x007C, 0x00B8, 0x00BC, 0x0118,
+         0x011C, 0x0120, 0x7FFC]
 
 
 @cocotb.test()
@@ -298,14 +298,26 @@ async def read_only_and_status(dut):
         st.diag_tap = rng.getrandbits(8)
         st.diag_amplitude = rng.randrange(-(1 << 17), 1 << 17)
         st.diag_distance = rng.getrandbits(24)
+        st.line_block = rng.randrange(2)
+        st.freq_locked = rng.randrange(2)
+        st.align_done = rng.randrange(2)
+        st.line_offset = rng.randrange(-2, 3)
+        st.gear = rng.randrange(16)
+        st.align = [rng.choice([-1, 0, 1]) for _ in range(NUM_PAIRS)]
         await bench.idle(2)
         seen, _ = await bench.read(0x0008)
         assert seen == (st.state | st.export_ready << 4 | 1 << 5 | int(st.state in (7, 8, 9)) << 6
-                        | st.phase_acquired << 7 | st.diag_busy << 8 | st.mse_alarm << 12)
+                        | st.phase_acquired << 7 | st.diag_busy << 8 | st.line_block << 9
+                        | st.freq_locked << 10 | st.align_done << 11 | st.mse_alarm << 12)
         seen, _ = await bench.read(0x00A0)
         assert seen == sum(st.pga[p] << (8 * p) for p in range(NUM_PAIRS))
         seen, _ = await bench.read(0x00A4)
-        assert seen == st.phase
+        assert seen == st.phase | (st.line_offset & 7) << 16 | st.gear << 24
+        # LINE_OFFSET reads back as a signed 3-bit field
+        offset = seen >> 16 & 7
+        assert (offset - 8 if offset & 4 else offset) == st.line_offset
+        seen, _ = await bench.read(0x010C)
+        assert seen == sum((a & 3) << (2 * p) for p, a in enumerate(st.align))
         assert (await bench.read(0x00E8))[0] == st.restarts | st.retrains << 16
         assert (await bench.read(0x0100))[0] == st.diag_tap
         assert (await bench.read(0x0104))[0] == st.diag_amplitude & 0xFFFFFFFF
@@ -489,18 +501,18 @@ async def interrupts(dut):
     await bench.idle(2)
     assert (await bench.read(IRQ_STATUS))[0] == 0
 
-    # W1C honours the strobes, bit 8 sits in byte 1
-    await bench.cycle(events=0x1FB, clip=1)
-    assert (await bench.read(IRQ_STATUS))[0] == 0x1FF
-    await bench.write(IRQ_STATUS, 0x1FF, strobe=0x1)
-    assert (await bench.read(IRQ_STATUS))[0] == 0x100
-    await bench.write(IRQ_STATUS, 0x100, strobe=0xD)
-    assert (await bench.read(IRQ_STATUS))[0] == 0x100
-    await bench.write(IRQ_STATUS, 0x100, strobe=0x2)
+    # W1C honours the strobes, bits 8 and 9 sit in byte 1
+    await bench.cycle(events=0x3FB, clip=1)
+    assert (await bench.read(IRQ_STATUS))[0] == 0x3FF
+    await bench.write(IRQ_STATUS, 0x3FF, strobe=0x1)
+    assert (await bench.read(IRQ_STATUS))[0] == 0x300
+    await bench.write(IRQ_STATUS, 0x300, strobe=0xD)
+    assert (await bench.read(IRQ_STATUS))[0] == 0x300
+    await bench.write(IRQ_STATUS, 0x300, strobe=0x2)
     assert (await bench.read(IRQ_STATUS))[0] == 0
 
     # A set in the clearing cycle wins
-    for bit in (2, 5, 8):
+    for bit in (2, 5, 8, 9):
         await bench.cycle(events=1 << bit, clip=int(bit == 2))
         events = 0 if bit == 2 else 1 << bit
         await bench.transfer(IRQ_STATUS, 1, 1 << bit, clip_at_end=int(bit == 2), events=events)
@@ -512,7 +524,7 @@ async def interrupts(dut):
     await bench.transfer(IRQ_ENABLE, 1, 1 << 6, events=1 << 6)
     assert (await bench.cycle())["irq"] == 0
     assert (await bench.cycle())["irq"] == 1
-    await bench.write(IRQ_STATUS, 0x1FF)
+    await bench.write(IRQ_STATUS, 0x3FF)
     await bench.idle(2)
     assert int(dut.irq_o.value) == 0
 

@@ -39,6 +39,7 @@ class MonModel:
         self.impulse_event = 0
         self.realignments = []
         self.skipped = 0
+        self.align_skipped = 0
 
     def blocked(self, window):
         """The errors held in windows C + 2 to C + 44 of a realignment held in C
@@ -46,16 +47,21 @@ class MonModel:
         first, last = REALIGN_BLOCK
         return any(c + first <= window <= c + last for c in self.realignments)
 
-    def advance(self, errs, valid, impulse, enable, shift, window=0, realign=0):
+    def advance(self, errs, valid, impulse, enable, shift, window=0, realign=0,
+                align_block=(0,) * NUM_PAIRS):
+        """align_block: the pairs whose own alignment move blocks this window."""
         self.snr = [snr_of(m) for m in self.mse(shift)]
         if realign:
             self.realignments.append(window)
         if self.blocked(window):
             self.skipped += int(enable and any(valid))
             enable = 0
-        self.impulse_event = int(any(enable and valid[p] and impulse[p] for p in range(NUM_PAIRS)))
+        counted = [enable and valid[p] and not align_block[p] for p in range(NUM_PAIRS)]
+        self.align_skipped += sum(int(enable and valid[p] and align_block[p])
+                                  for p in range(NUM_PAIRS))
+        self.impulse_event = int(any(counted[p] and impulse[p] for p in range(NUM_PAIRS)))
         for p in range(NUM_PAIRS):
-            if enable and valid[p]:
+            if counted[p]:
                 acc = self.acc[p] - (self.acc[p] >> shift) + errs[p] * errs[p]
                 if acc > ACC_MAX:
                     self.acc_saturated += 1
@@ -75,7 +81,10 @@ class MonRun:
         self.model = MonModel()
         self.regs = default_regs()
         self.now = {"err": [0] * NUM_PAIRS, "valid": [0] * NUM_PAIRS,
-                    "impulse": [0] * NUM_PAIRS, "enable": 0, "realign": 0}
+                    "impulse": [0] * NUM_PAIRS, "enable": 0, "realign": 0,
+                    "align_block": [0] * NUM_PAIRS}
+        # Transmit line offset of lor_afe_if, signed
+        self.line_offset = 0
 
     def drive(self):
         now = self.now
@@ -86,6 +95,9 @@ class MonRun:
         self.dut.seq_mon_loop_i.value = loop_word(mse=now["enable"])
         # The slicer raises the block bit in windows C + 2 to C + 44
         self.dut.slc_mon_realign_block_i.value = int(self.model.blocked(self.bench.window))
+        self.dut.slc_mon_align_block_i.value = sum(b << p for p, b in
+                                                   enumerate(self.now["align_block"]))
+        self.dut.afe_mon_line_offset_i.value = self.line_offset & 7
 
     def sample(self):
         mse = int(self.dut.mon_csr_mse_o.value)
@@ -111,7 +123,7 @@ class MonRun:
             f"window {self.bench.window}: events {irq:#x}, impulse expected {self.model.impulse_event}"
         self.model.advance(self.now["err"], self.now["valid"], self.now["impulse"],
                            self.now["enable"], self.regs[0x0058] & 0xF, self.bench.window,
-                           self.now["realign"])
+                           self.now["realign"], self.now["align_block"])
 
 
 @cocotb.test()
@@ -151,6 +163,36 @@ async def realignment_skips_errors(dut):
             gap = rng.choice([19, 20, 30, 44, 45, 60, 200])
         await run.window()
     assert run.model.skipped > 500 and len(run.model.realignments) > 20
+
+
+@cocotb.test()
+async def alignment_move_skips_its_pair(dut):
+    """A pair's own alignment move blocks its errors for 29 windows, out of the
+    sum and the impulse count, while the other pairs count on. Moves of
+    different pairs overlap, and some fall inside a realignment block."""
+    run = MonRun(dut, seed=12)
+    run.regs[0x0058] = 3
+    await run.start()
+    rng = run.rng
+    left = [0] * NUM_PAIRS
+    gap = 0
+    for _ in range(2500):
+        run.now["err"] = [rng.randrange(-3000, 3000) for _ in range(NUM_PAIRS)]
+        run.now["valid"] = [int(rng.random() < 0.95) for _ in range(NUM_PAIRS)]
+        run.now["impulse"] = [int(rng.random() < 0.2) for _ in range(NUM_PAIRS)]
+        run.now["enable"] = 1
+        for p in range(NUM_PAIRS):
+            if left[p] == 0 and rng.random() < 0.01:
+                left[p] = 29
+        run.now["align_block"] = [int(n > 0) for n in left]
+        left = [max(n - 1, 0) for n in left]
+        gap -= 1
+        run.now["realign"] = int(gap <= 0 and rng.random() < 0.01)
+        if run.now["realign"]:
+            gap = 60
+        await run.window()
+    assert run.model.align_skipped > 500 and len(run.model.realignments) > 5
+    assert all(count > 0 for count in run.model.impulses)
 
 
 @cocotb.test()
@@ -228,6 +270,7 @@ EC_HEAD_TAPS = 8 if REDUCED else 32
 LMS_LANES = -(-EC_TAPS // 12)
 COEF_W = 26
 TAIL_SCALE = 4
+DIST_MASK = (1 << 24) - 1
 
 
 def amplitude_of(tap, register):
@@ -248,10 +291,11 @@ class DiagModel:
         self.result = (0, 0, 0)
         self.done_window = None
 
-    def window(self, t, start, params, read):
+    def window(self, t, start, params, read, line_offset=0):
         """Window t with diag_start held and the (pair, first, length) fields
-        held in it. read(pair, tap) gives the register the port shows for the tap
-        in this window. Returns whether DIAG_DONE fires in window t + 1."""
+        and the line offset held in it. read(pair, tap) gives the register the
+        port shows for the tap in this window. Returns whether DIAG_DONE fires
+        in window t + 1."""
         if self.busy and self.scan_start is not None and self.scan_start <= t:
             lane, phase = divmod(t - self.scan_start, 4)
             pair, first, _ = self.params
@@ -264,12 +308,16 @@ class DiagModel:
         done = False
         if self.busy and t == self.scan_start + 4 * LMS_LANES:
             tap, amp = self.best
-            self.result = (tap, amp, tap * self.params[2])
+            # The distance counts from nominal tap 0, so the line offset of
+            # the start window is added to the tap
+            distance = max(tap + self.offset, 0) * self.params[2] & DIST_MASK
+            self.result = (tap, amp, distance)
             self.busy = 0
             done = True
         elif start and not self.busy:
             self.busy = 1
             self.params = params
+            self.offset = line_offset
             self.scan_start = t + 1 + (-(t + 1)) % 4
             self.best = (params[1], 0)
         return done
@@ -337,7 +385,8 @@ class DiagRun(MonRun):
         expected = (self.diag.busy, self.diag.result)
         assert seen == expected, f"window {t}: diag {seen} expected {expected}"
         self.pending_done = self.diag.window(t, start, params,
-                                             lambda p, tap: self.port.regs[p][tap])
+                                             lambda p, tap: self.port.regs[p][tap],
+                                             self.line_offset)
         return expected_done
 
 
@@ -409,8 +458,43 @@ async def diag_random(dut):
             tap = run.rng.randrange(EC_TAPS)
             run.port.regs[p][tap] = run.port.random_register(tap)
         if run.rng.random() < 0.05:
-            first = run.rng.choice([0, EC_HEAD_TAPS - 1, EC_HEAD_TAPS, EC_TAPS - 1, EC_TAPS,
-                                    run.rng.randrange(256)])
-            run.set_diag(run.rng.randrange(4), first, run.rng.randrange(1 << 16))
+            first = run.rng.choice([0, 1, EC_HEAD_TAPS - 1, EC_HEAD_TAPS, EC_TAPS - 1, EC_TAPS,
+                                    255, run.rng.randrange(256)])
+            run.set_diag(run.rng.randrange(4), first, run.rng.choice([0xFFFF,
+                                                                      run.rng.randrange(1 << 16)]))
+        # The line walks under the search, only the start window's offset counts
+        if run.rng.random() < 0.2:
+            run.line_offset = max(min(run.line_offset + run.rng.choice([-1, 1]), 2), -2)
         dones += await run.diag_window(start=int(run.rng.random() < 0.04))
     assert dones >= 8, f"{dones} searches completed"
+
+
+@cocotb.test()
+async def diag_line_offset(dut):
+    """The distance is max(j + o_d, 0) times TAP_LENGTH, with o_d the line
+    offset held in the start window, and DIAG_TAP stays j. A line that moves
+    during the search does not change the result."""
+    run = DiagRun(dut, seed=22)
+    await run.start()
+    regs = run.port.regs
+    for p in range(NUM_PAIRS):
+        for tap in range(EC_TAPS):
+            regs[p][tap] = run.rng.randrange(-50, 50)
+    regs[0][20] = -2000 << 8
+    regs[0][1] = 5000 << 8
+    for _ in range(3):
+        await run.diag_window()
+    for offset, first, length, expected in ((-1, 8, 412, (20, -2000, 19 * 412)),
+                                            (2, 8, 412, (20, -2000, 22 * 412)),
+                                            (-2, 0, 1000, (1, 5000, 0)),
+                                            (-1, 1, 1000, (1, 5000, 0)),
+                                            (2, 255, 0xFFFF, (255, 0, 257 * 0xFFFF & DIST_MASK)),
+                                            (0, 8, 3, (20, -2000, 60))):
+        run.line_offset = offset
+        run.set_diag(0, first, length)
+        await run.diag_window(start=1)
+        run.line_offset = -offset
+        for _ in range(4 * LMS_LANES + 8):
+            if await run.diag_window():
+                break
+        assert run.diag.result == expected, (offset, run.diag.result)

@@ -1,4 +1,4 @@
-"""lor_seq alone: state walk, convergence, restart, alarm and retrain, events and decodes."""
+"""lor_seq alone: state walk, convergence, restarts, alarm and retrain, events and decodes."""
 
 import random
 
@@ -56,7 +56,7 @@ class SeqModel:
                 "mse_alarm": self.mse_alarm, "restarts": self.restarts,
                 "retrains": self.retrains}
 
-    def advance(self, regs, lpi, data_start, mse):
+    def advance(self, regs, lpi, data_start, mse, line_block=0):
         st = self.state
         settle = 1 << (field(regs[MSE_CTRL], 0, 4) + 2)
         settled = self.count + 1 >= settle
@@ -81,7 +81,7 @@ class SeqModel:
                     nxt = DATA
                 elif st == DFE:
                     data = regs[THRESH_DATA]
-                    if data == 0 or all(m < data for m in mse):
+                    if data == 0 or not settled or all(m < data for m in mse):
                         nxt = EXPORT
                     else:
                         nxt = AGC
@@ -99,9 +99,15 @@ class SeqModel:
         elif st == QUIET and not lpi:
             nxt = REFRESH
 
+        # A crossing blocked at the end of the line range restarts the
+        # start-up before data, whatever else this edge would do
+        if line_block and AGC <= st <= EXPORT:
+            nxt = AGC
+            restart, retrain = True, False
+
         self.alarm_timer = [min(self.alarm_timer[p] + 1, 0xFFFF) if armed and over[p] else 0
                             for p in range(NUM_PAIRS)]
-        self.count = 0 if nxt != st else min(self.count + 1, COUNT_MAX)
+        self.count = 0 if nxt != st or restart else min(self.count + 1, COUNT_MAX)
         self.restart = int(restart)
         if retrain:
             self.mse_alarm = sum(int(f) << p for p, f in enumerate(fire))
@@ -141,7 +147,7 @@ class SeqRun:
         self.bench = WindowBench(dut)
         self.model = SeqModel()
         self.regs = default_regs()
-        self.inputs = {"lpi": 0, "data_start": 0, "mse": [0] * NUM_PAIRS}
+        self.inputs = {"lpi": 0, "data_start": 0, "mse": [0] * NUM_PAIRS, "line_block": 0}
         self.visited = set()
         self.counts = {"restart": 0, "retrain": 0, "early": 0}
 
@@ -150,6 +156,7 @@ class SeqRun:
         self.dut.afe_seq_lpi_s0_i.value = self.inputs["lpi"]
         self.dut.afe_seq_data_start_s0_i.value = self.inputs["data_start"]
         self.dut.mon_seq_mse_i.value = sum(m << (32 * p) for p, m in enumerate(self.inputs["mse"]))
+        self.dut.ted_seq_line_block_i.value = self.inputs["line_block"]
 
     async def start(self):
         await self.bench.start(self.drive)
@@ -164,7 +171,8 @@ class SeqRun:
         assert events == model.events, f"window {t}: events {events:#x} expected {model.events:#x}"
         self.visited.add(model.state)
         state, count = model.state, model.count
-        model.advance(self.regs, self.inputs["lpi"], self.inputs["data_start"], self.inputs["mse"])
+        model.advance(self.regs, self.inputs["lpi"], self.inputs["data_start"], self.inputs["mse"],
+                      self.inputs["line_block"])
         if state in DURATION_ADDRS and model.state != state:
             length = max(field(self.regs[DURATION_ADDRS[state]], 0, 20), 1)
             self.counts["early"] += int(count + 1 < length)
@@ -172,7 +180,7 @@ class SeqRun:
         self.counts["retrain"] += int(model.events >> IRQ_RETRAIN & 1)
 
 
-async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False):
+async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.0):
     run = SeqRun(dut, seed)
     rng, regs, inputs = run.rng, run.regs, run.inputs
     for state, addr in DURATION_ADDRS.items():
@@ -188,6 +196,7 @@ async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False):
         if window == start_window:
             regs[0x0004] |= 1
         inputs["data_start"] = int(rng.random() < 0.08)
+        inputs["line_block"] = int(rng.random() < block_rate)
         if run.model.state in (DATA, QUIET, REFRESH) and rng.random() < (0.05 if mse_churn else 0.15):
             inputs["lpi"] ^= 1
         if cfg_churn and rng.random() < 0.1:
@@ -237,6 +246,7 @@ async def stays_idle_without_start(dut):
         bench.set_cfg(regs)
         dut.afe_seq_lpi_s0_i.value = 1
         dut.afe_seq_data_start_s0_i.value = 1
+        dut.ted_seq_line_block_i.value = 1
 
     await bench.start(drive)
     for window in range(30):
@@ -260,6 +270,7 @@ async def exact_phase_lengths(dut):
         bench.set_cfg(regs)
         dut.afe_seq_lpi_s0_i.value = 0
         dut.afe_seq_data_start_s0_i.value = 0
+        dut.ted_seq_line_block_i.value = 0
 
     await bench.start(drive)
     states = []
@@ -414,3 +425,77 @@ async def alarm_holdoff_settle_and_retrain(dut):
     inputs["mse"] = [0, 0, 4000, 0]
     await run_until(run, lambda: run.model.state != DATA)
     assert run.model.state == ECHO and run.model.retrains == 3
+
+
+@cocotb.test()
+async def walk_with_line_blocks(dut):
+    """Random line blocks over random walks, with convergence and alarms on:
+    restarts from every state AGC to export and plain holds from data on."""
+    totals = {"restart": 0, "retrain": 0, "early": 0}
+    visited = set()
+    for seed in range(50, 54):
+        run = await run_walk(dut, seed=seed, windows=1200, cfg_churn=seed % 2 == 0,
+                             mse_churn=True, block_rate=0.01)
+        visited |= run.visited
+        for key in totals:
+            totals[key] += run.counts[key]
+    assert visited == set(range(10)), f"states visited {sorted(visited)}"
+    assert totals["restart"] >= 10 and totals["retrain"] >= 2, totals
+
+
+@cocotb.test()
+async def line_block_restarts_before_data(dut):
+    """A block held in any state from AGC to export makes the next window a
+    restart window in AGC, with the RESTART event and the counter stepped. It
+    wins over the export check, the data announcement and a phase end at the
+    same edge. From data on a block changes nothing."""
+    run = await directed_run(dut, seed=44)
+    regs, inputs = run.regs, run.inputs
+    regs[ALARM_THRESH] = 3000
+    regs[ALARM_CTRL] = 1 << 31 | ECHO << 16 | 1
+    regs[0x0004] = 1
+    restarts = 0
+    for state in (AGC, ECHO, FFE, NEXT, DFE, EXPORT):
+        await run_until(run, lambda: run.model.state == state)
+        # The last window of a phase, or the announcement in export
+        if state in DURATION_ADDRS:
+            while run.model.count + 1 < 50:
+                await run.window()
+        inputs["data_start"] = int(state == EXPORT)
+        inputs["line_block"] = 1
+        await run.window()
+        inputs["line_block"] = 0
+        inputs["data_start"] = 0
+        restarts += 1
+        assert (run.model.state, run.model.restart, run.model.restarts) == (AGC, 1, restarts)
+        events = run.model.events
+        assert events >> IRQ_RESTART & 1 and not events >> IRQ_EXPORT_READY & 1, events
+        await run.window()
+        assert run.model.restart == 0 and run.model.count == 1
+    # From data on a block only holds
+    await run_until(run, lambda: run.model.state == EXPORT)
+    inputs["data_start"] = 1
+    await run.window()
+    inputs["data_start"] = 0
+    assert run.model.state == DATA
+    inputs["line_block"] = 1
+    for _ in range(20):
+        await run.window()
+    assert run.model.state == DATA and run.model.restarts == restarts
+    inputs["lpi"] = 1
+    for _ in range(5):
+        await run.window()
+    assert run.model.state == QUIET
+    inputs["lpi"] = 0
+    await run_until(run, lambda: run.model.state == DATA)
+    assert run.model.restarts == restarts
+    # A retrain under a block still fires in data, then the block restarts
+    inputs["line_block"] = 0
+    for _ in range(10):
+        await run.window()
+    inputs["mse"] = [0, 0, 4000, 0]
+    await run_until(run, lambda: run.model.state == ECHO)
+    inputs["mse"] = [0, 0, 0, 0]
+    inputs["line_block"] = 1
+    await run.window()
+    assert run.model.state == AGC and run.model.restarts == restarts + 1

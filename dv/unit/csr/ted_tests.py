@@ -1,5 +1,5 @@
-"""lor_ted alone: first-precursor timing detector, restart clear, the loop filter and the
-master-role follower against a Python model."""
+"""lor_ted alone: first-precursor timing detector, restart clear, the loop filter, the
+slave-role flywheel and gears and the master-role follower against a Python model."""
 
 import random
 
@@ -17,8 +17,9 @@ FOLLOW_MOD = 1 << FOLLOW_BITS
 CODE_BITS = 10
 CROSS_HYSTERESIS = 16
 CROSS_HOLD = 18
-# A crossing back restores only while fewer enabled windows than this have passed
-RESTORE_TIMER_MAX = 1023
+LINE_OFFSET_MAX = 2
+GEAR_MAX = 15
+TED_GEAR = 0x0114
 LIMIT_MARGIN = CROSS_HYSTERESIS + 1
 DATA_SETTLE = 64
 HALF_SYMBOL = 1 << 23
@@ -61,6 +62,26 @@ def follow_diff(u, o):
     return d - FOLLOW_MOD if d >= FOLLOW_MOD // 2 else d
 
 
+def whole_symbols(o):
+    """o[13:10] read as a signed 4-bit number."""
+    f = o >> CODE_BITS
+    return f - 16 if f >= 8 else f
+
+
+def gear_last(gear, kp_acq, ki_acq, kp, ki, step=1):
+    """STEP 0 runs at KP and KI at once, which counts as the last gear."""
+    return step == 0 or gear == GEAR_MAX or (kp_acq + gear >= kp and ki_acq + 2 * gear >= ki)
+
+
+def gear_word(kp_acq, ki_acq, step):
+    """TED_GEAR: [4:0] KP_ACQ, [12:8] KI_ACQ, [31:16] STEP."""
+    return step << 16 | ki_acq << 8 | kp_acq
+
+
+def gear_fields(word):
+    return word & 31, word >> 8 & 31, word >> 16 & 0xFFFF
+
+
 class TedModel:
     """Timing loop and master-role follower, from the Timing loop and Master
     role sections. The outputs of window T are read before advance(T)."""
@@ -77,63 +98,119 @@ class TedModel:
         self.pos = 0
         self.since_step = 0
         self.hold = 0
+        # Direction of the last crossing while the code stays near the boundary
+        self.last = 0
         self.acq_count = 0
         self.acquired = 0
-        self.last_forward = None
-        self.restore_timer = RESTORE_TIMER_MAX
         self.settle = 0
         self.released = 0
         self.hold_count = 0
         self.hold_steps = 0
-        self.realign = (0, 0, 0)
+        self.realign = (0, 0)
         self.steps = 0
         self.blocked = 0
         self.crossings = []
+        # Line range block of the last window and the one before it
+        self.line_block = 0
+        self.line_block_prev = 0
+        self.range_blocks = 0
+        self.range_held_integ = 0
+        # Slave-role gears
+        self.gear = 0
+        self.gear_count = 0
+        self.flywheel_windows = 0
 
     def code(self, master=0):
         if master:
             return self.pos & 0x3FF
         return (self.phase >> 14) & 0x3FF
 
+    def line_target(self):
+        return whole_symbols(self.pos)
+
+    def freq_locked(self, master, hold_level, kp, ki, gear):
+        """Slave role, released and in the last gear, from the values held in the window."""
+        kp_acq, ki_acq, step = gear
+        released = hold_level == 0 or self.released
+        return int(not master and released and gear_last(self.gear, kp_acq, ki_acq, kp, ki, step))
+
+    def irq(self):
+        return int(self.line_block and not self.line_block_prev)
+
+    def _range_block(self, d, slew, deadband, acquired):
+        """Whether the follower would take a crossing that leaves the line range."""
+        allowed = self.hold == 0 and (not acquired or self.since_step >= max(slew, 1))
+        step = 1 if d > 0 else -1
+        if not allowed or abs(d) <= self._band(step, deadband):
+            return 0
+        new_pos = (self.pos + step) % FOLLOW_MOD
+        if (new_pos >> CODE_BITS) == (self.pos >> CODE_BITS):
+            return 0
+        return int(abs(whole_symbols(new_pos)) > LINE_OFFSET_MAX)
+
     def advance(self, err, symbols, qualify, enable, restart, ref_pair, kp, ki, target,
                 master=0, slew=0, deadband=0, acquire=0, window=None, state=0, block=False,
-                hold_level=0, hold_step=0, mse_ref=0):
+                hold_level=0, hold_step=0, mse_ref=0, gear=(0, 0, 0)):
         """block: a diagnostics search is busy or a canceller group is frozen.
-        mse_ref: the reference pair's MSE status held in this window."""
+        mse_ref: the reference pair's MSE status held in this window.
+        gear: TED_GEAR's KP_ACQ, KI_ACQ and STEP."""
         r = ref_pair
         ted = detector(target, symbols[r], self.err_prev[r])
         assert -(1 << 27) <= ted < (1 << 27)
-        self.realign = (0, 0, 0)
+        self.realign = (0, 0)
         self.err_prev = list(err)
         block = block or state == SEQ_EXPORT or self.settle > 0
         self.settle = DATA_SETTLE if state == SEQ_EXPORT else max(self.settle - 1, 0)
+        kp_acq, ki_acq, gear_step = gear
+        gear_on = not master and gear_step != 0
+        self.line_block_prev = self.line_block
         if restart:
             self.integ = 0
             self.phase = 0
             self.pos = 0
             self.since_step = 0
             self.hold = CROSS_HOLD
+            self.last = 0
             self.acq_count = 0
             self.acquired = 0
-            self.last_forward = None
-            self.restore_timer = RESTORE_TIMER_MAX
             self.released = 0
             self.hold_count = 0
+            self.line_block = 0
+            self.gear = 0
+            self.gear_count = 0
             return
         held = hold_level != 0 and not self.released
         acquired_now = self.acquired
         d = follow_diff(self.phase >> 14, self.pos)
+        line_block = int(bool(master and enable) and
+                         self._range_block(d, slew, deadband, acquired_now))
+        self.line_block = line_block
+        self.range_blocks += line_block
 
-        # Loop equations
+        # Gains of the current gear
+        kp_used, ki_used = kp, ki
+        if gear_on:
+            kp_used = min(kp_acq + self.gear, kp)
+            ki_used = min(ki_acq + 2 * self.gear, ki)
+
+        # Loop equations. In the slave role the integrator turns the phase in
+        # every window.
         integ, phase = self.integ, self.phase
-        if enable and qualify[r] and not held:
-            integ = self.integ + rs(ted, ki)
+        running = enable and qualify[r] and not held
+        if running:
+            integ = self.integ + rs(ted, ki_used)
             if integ > (1 << 31) - 1 or integ < -(1 << 31):
                 self.saturated += 1
             integ = min(max(integ, -(1 << 31)), (1 << 31) - 1)
-            phase = (self.phase + rs(ted, kp) + rs(self.integ, 8)) % (1 << 28)
+            phase = (self.phase + rs(ted, kp_used) + rs(self.integ, 8)) % (1 << 28)
             if acquired_now:
                 integ = self.integ
+            if line_block:
+                self.range_held_integ += int(integ != self.integ)
+                integ = self.integ
+        elif not master:
+            phase = (self.phase + rs(self.integ, 8)) % (1 << 28)
+            self.flywheel_windows += int(self.integ != 0)
 
         # Loop limit against the position held in this window, in the
         # windows in which the loop runs
@@ -146,32 +223,47 @@ class TedModel:
                 self.clamped_integ[lead > 0] += int(integ != self.integ)
                 integ = self.integ
         # Hold: half a symbol every STEP windows far above the release level
+        searched = False
         if enable and held:
             if mse_ref < 1 << (hold_level + HOLD_STEP_MARGIN):
                 self.hold_count = 0
             elif hold_step and self.hold_count + 1 >= hold_step:
-                phase = (phase + HALF_SYMBOL) % (1 << 28)
+                phase ^= HALF_SYMBOL
                 self.hold_count = 0
                 self.hold_steps += 1
+                searched = True
             else:
                 self.hold_count = min(self.hold_count + 1, 0xFFFF)
         if enable and mse_ref < 1 << hold_level:
             self.released = 1
         self.integ, self.phase = integ, phase
 
-        if master and enable:
-            # Acquisition counts the enabled windows inside the deadband
-            if abs(d) <= deadband:
-                self.acq_count = min(self.acq_count + 1, acquire)
+        # Gear of the next window, and whether it is the last
+        if gear_on and running and not gear_last(self.gear, kp_acq, ki_acq, kp, ki):
+            if self.gear_count + 1 >= gear_step:
+                self.gear += 1
+                self.gear_count = 0
             else:
+                self.gear_count += 1
+
+        if master and enable:
+            # Acquisition counts the windows in which the loop runs inside the
+            # deadband, and a search step starts it again
+            if running:
+                self.acq_count = min(self.acq_count + 1, acquire) if abs(d) <= deadband else 0
+            elif searched:
                 self.acq_count = 0
             if acquire != 0 and self.acq_count == acquire:
                 self.acquired = 1
-            self._follow(d, slew, deadband, window, acquired_now, block)
+            self._follow(d, slew, deadband, window, acquired_now, block, line_block)
         else:
             self.acquired = 0
 
-    def _follow(self, d, slew, deadband, window, acquired, block):
+    def _band(self, step, deadband):
+        """Only a crossing back against the last one needs the hysteresis."""
+        return deadband + CROSS_HYSTERESIS if step == -self.last else deadband
+
+    def _follow(self, d, slew, deadband, window, acquired, block, line_block):
         allowed = self.hold == 0 and (not acquired or self.since_step >= max(slew, 1))
         step = 0
         if allowed:
@@ -181,10 +273,15 @@ class TedModel:
                 step = -1
         new_pos = (self.pos + step) % FOLLOW_MOD
         crossing = step != 0 and (new_pos >> CODE_BITS) != (self.pos >> CODE_BITS)
-        if crossing and (abs(d) <= deadband + CROSS_HYSTERESIS or block):
-            if block and abs(d) > deadband + CROSS_HYSTERESIS:
+        band = self._band(step, deadband)
+        if crossing and (abs(d) <= band or block or line_block):
+            if block and abs(d) > band:
                 self.blocked += 1
             step, new_pos, crossing = 0, self.pos, False
+        if crossing:
+            self.last = step
+        elif CROSS_HYSTERESIS <= self.pos % (1 << CODE_BITS) <= (1 << CODE_BITS) - 1 - CROSS_HYSTERESIS:
+            self.last = 0
         self.hold = max(self.hold - 1, 0)
         if step:
             self.pos = new_pos
@@ -194,15 +291,9 @@ class TedModel:
             self.since_step = min(self.since_step + 1, SLEW_MAX)
         if crossing:
             forward = step > 0
-            restore = (self.last_forward is not None and self.last_forward != forward and
-                       self.restore_timer < RESTORE_TIMER_MAX)
-            self.realign = (1, int(forward), int(restore))
-            self.last_forward = forward
-            self.restore_timer = 0
+            self.realign = (1, int(forward))
             self.hold = CROSS_HOLD
-            self.crossings.append((window, forward, restore))
-        else:
-            self.restore_timer = min(self.restore_timer + 1, RESTORE_TIMER_MAX)
+            self.crossings.append((window, forward))
 
 
 def random_value(rng, extreme):
@@ -229,12 +320,13 @@ def random_symbol(rng, extreme):
 
 
 async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern=False,
-                   restart_rate=0.0):
+                   restart_rate=0.0, gears=False):
     rng = random.Random(seed)
     bench = WindowBench(dut)
     model = TedModel()
     regs = default_regs()
     regs[0x00EC] = 0
+    regs[TED_GEAR] = 0
     now = {}
 
     def new_inputs():
@@ -259,6 +351,9 @@ async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern
             regs[0x0048] = rng.randrange(*kp_range) << 16 | rng.randrange(*ki_range) << 24
         if rng.random() < 0.05:
             regs[0x00C0] = rng.choice([0, 3, 255, rng.randrange(256)])
+        if gears and rng.random() < 0.02:
+            regs[TED_GEAR] = gear_word(rng.randrange(32), rng.randrange(32),
+                                       rng.choice([0, 1, 2, 7, 30]))
 
     def drive():
         bench.set_cfg(regs)
@@ -275,12 +370,17 @@ async def run_loop(dut, seed, windows, kp_range, ki_range, extreme_rate, pattern
     restarts = 0
     for window in range(windows):
         new_inputs()
-        seen = await bench.step(drive=drive, sample=lambda: int(dut.ted_afe_phase_o.value))
-        assert seen == model.code(), f"window {window}: phase code {seen} expected {model.code()}"
+        seen = await bench.step(drive=drive, sample=lambda: (int(dut.ted_afe_phase_o.value),
+                                                             int(dut.ted_csr_gear_o.value),
+                                                             int(dut.ted_csr_freq_locked_o.value)))
+        expected = (model.code(), model.gear,
+                    model.freq_locked(0, 0, (regs[0x0048] >> 16) & 31, (regs[0x0048] >> 24) & 31,
+                                      gear_fields(regs[TED_GEAR])))
+        assert seen == expected, f"window {window}: code, gear, lock {seen} expected {expected}"
         restarts += now["restart"]
         model.advance(now["err"], now["symbols"], now["qualify"], now["enable"], now["restart"],
                       (regs[0x0004] >> 4) & 3, (regs[0x0048] >> 16) & 31, (regs[0x0048] >> 24) & 31,
-                      regs[0x00C0] & 0xFF)
+                      regs[0x00C0] & 0xFF, gear=gear_fields(regs[TED_GEAR]))
     # The integrator and phase inside the unit must match as well
     seen = await bench.step(drive=drive, sample=lambda: (to_signed(int(dut.integ_q.value), 32),
                                                          int(dut.phase_q.value)))
@@ -307,6 +407,14 @@ async def loop_all_shifts(dut):
 
 
 @cocotb.test()
+async def loop_with_gears(dut):
+    """Random TED_GEAR settings, some with gears off, under random loop traffic."""
+    model = await run_loop(dut, seed=7, windows=2500, kp_range=(0, 16), ki_range=(4, 24),
+                           extreme_rate=0.2, restart_rate=0.005, gears=True)
+    assert model.gear > 0, model.gear
+
+
+@cocotb.test()
 async def restart_clears_the_loop(dut):
     """Restart windows, some with the loop enabled and qualified, clear the
     integrator and the phase at their end edge."""
@@ -322,6 +430,7 @@ async def target_alone_moves_the_phase(dut):
     bench = WindowBench(dut)
     regs = default_regs()
     regs[0x00EC] = 0
+    regs[TED_GEAR] = 0
     regs[0x0048] = 4 << 16 | 31 << 24
     regs[0x00C0] = 200
 
@@ -399,6 +508,14 @@ TED_HOLD = 0x00EC
 FREEZE = 1 << 31
 DRIFT_KP = 4
 SEQ_FFE, SEQ_DATA = 3, 7
+IRQ_LINE_BLOCK = 9
+
+
+def read_realign(dut):
+    """Valid and forward bits of realign_t, its two top fields."""
+    width = len(dut.ted_all_realign_o)
+    word = int(dut.ted_all_realign_o.value)
+    return (word >> (width - 1) & 1, word >> (width - 2) & 1)
 
 
 def drift_error(codes_per_window):
@@ -423,6 +540,7 @@ class MasterRun:
         self.regs[TED_CTRL] = ted_ctrl(1, 0)
         self.regs[TED_ACQUIRE] = 0
         self.regs[TED_HOLD] = 0
+        self.regs[TED_GEAR] = 0
         self.now = dict(err=[0] * NUM_PAIRS, symbols=[training(1)] * NUM_PAIRS, qualify=[1] * NUM_PAIRS,
                         enable=0, restart=0, state=SEQ_FFE, diag_busy=0, mse=[0] * NUM_PAIRS)
         self.seen = []
@@ -444,12 +562,19 @@ class MasterRun:
 
     def _sample(self):
         dut = self.dut
-        realign = int(dut.ted_all_realign_o.value)
-        return dict(code=int(dut.ted_afe_phase_o.value),
-                    realign=(realign >> 2 & 1, realign >> 1 & 1, realign & 1),
+        realign = read_realign(dut)
+        return dict(code=int(dut.ted_afe_phase_o.value), realign=realign,
                     acquired=int(dut.ted_csr_phase_acquired_o.value),
                     u=int(dut.phase_q.value) >> 14, pos=int(dut.follow_pos_q.value),
-                    integ=to_signed(int(dut.integ_q.value), 32))
+                    integ=to_signed(int(dut.integ_q.value), 32),
+                    line_target=to_signed(int(dut.ted_afe_line_target_o.value), 3),
+                    line_block=int(dut.ted_csr_line_block_o.value),
+                    seq_block=int(dut.ted_seq_line_block_o.value),
+                    gear=int(dut.ted_csr_gear_o.value),
+                    freq_locked=int(dut.ted_csr_freq_locked_o.value))
+
+    def _sample_irq(self):
+        return int(self.dut.ted_csr_irq_o.value)
 
     async def step(self, drift=None, **inputs):
         """Run one window. drift sets every pair's error for a phase drift in
@@ -460,13 +585,22 @@ class MasterRun:
         self.now["restart"] = 0
         self.now.update(inputs)
         window = self.bench.window + 1
-        seen = await self.bench.step(drive=self.drive, sample=self._sample)
+        irq, seen = await self.bench.step(drive=self.drive, sample=self._sample,
+                                          first=self._sample_irq)
         m, regs, now = self.model, self.regs, self.now
         master = regs[CTRL] >> 2 & 1
         frozen = any(regs[a] & FREEZE for a in FROZEN_GROUPS)
         expected = dict(code=m.code(master), realign=m.realign, acquired=m.acquired,
-                        u=m.phase >> 14, pos=m.pos, integ=m.integ)
+                        u=m.phase >> 14, pos=m.pos, integ=m.integ, line_target=m.line_target(),
+                        line_block=m.line_block, seq_block=m.line_block, gear=m.gear,
+                        freq_locked=m.freq_locked(master, regs[TED_HOLD] & 0x1F,
+                                                  regs[LOOP_GAIN] >> 16 & 31,
+                                                  regs[LOOP_GAIN] >> 24 & 31,
+                                                  gear_fields(regs[TED_GEAR])))
         assert seen == expected, f"window {window}: saw {seen}, expected {expected}"
+        expected_irq = m.irq() << IRQ_LINE_BLOCK
+        assert irq == expected_irq, f"window {window}: irq {irq:#x}, expected {expected_irq:#x}"
+        seen["irq"] = irq
         seen["window"] = window
         self.seen.append(seen)
         m.advance(now["err"], now["symbols"], now["qualify"], now["enable"], now["restart"],
@@ -474,12 +608,11 @@ class MasterRun:
                   regs[TED_CTRL] & 0xFF, master, regs[TED_CTRL] >> 8 & 0xFF,
                   regs[TED_CTRL] >> 16 & 7, regs[TED_ACQUIRE], window, now["state"],
                   bool(now["diag_busy"] or frozen), regs[TED_HOLD] & 0x1F, regs[TED_HOLD] >> 16,
-                  now["mse"][regs[CTRL] >> 4 & 3])
+                  now["mse"][regs[CTRL] >> 4 & 3], gear_fields(regs[TED_GEAR]))
         return seen
 
     def crossings(self):
-        return [(s["window"], s["realign"][1], s["realign"][2])
-                for s in self.seen if s["realign"][0]]
+        return [(s["window"], s["realign"][1]) for s in self.seen if s["realign"][0]]
 
 
 @cocotb.test()
@@ -518,8 +651,7 @@ async def follower_random(dut):
     crossings = run.crossings()
     forward = [c for c in crossings if c[1]]
     backward = [c for c in crossings if not c[1]]
-    restored = [c for c in crossings if c[2]]
-    assert forward and backward and restored, crossings
+    assert forward and backward, crossings
     assert acquired and restarts and run.model.steps > 200, (acquired, restarts, run.model.steps)
     assert run.model.blocked and all(run.model.clamped_integ), (run.model.blocked,
                                                                  run.model.clamped_integ)
@@ -565,30 +697,38 @@ async def follower_slew_and_deadband(dut):
 
 
 async def crossing_case(dut, drift, deadband):
-    """Drift slowly across a symbol boundary. The crossing waits for
-    DEADBAND + 17 codes and the code then holds for eight windows."""
+    """Drift slowly across a symbol boundary and straight back. The first
+    crossing needs only the deadband, the crossing back waits for DEADBAND +
+    17 codes, and the code holds after each."""
     run = MasterRun(dut)
     run.regs[TED_CTRL] = ted_ctrl(1, deadband)
     await run.start()
-    for _ in range(9000):
-        seen = await run.step(drift=drift, enable=1)
-        if seen["realign"][0]:
-            break
-    crossing = run.crossings()
-    assert len(crossing) == 1, crossing
-    window, forward, restore = crossing[0]
-    assert (forward, restore) == (int(drift > 0), 0)
-    before = [s for s in run.seen if s["window"] == window - 1][0]
-    assert before["code"] == (1023 if forward else 0)
-    # The difference that allowed the crossing was seen in window C - 1
-    diff = follow_diff(before["u"], before["pos"])
-    assert abs(diff) == deadband + CROSS_HYSTERESIS + 1, diff
-    waited = [s for s in run.seen if s["code"] == before["code"] and s["window"] < window]
-    assert len(waited) > 8 * CROSS_HYSTERESIS - 8
-    for _ in range(CROSS_HOLD + 3):
-        await run.step(drift=drift, enable=1)
-    codes = [s["code"] for s in run.seen if s["window"] >= window]
-    assert len(set(codes[:CROSS_HOLD + 1])) == 1 and codes[CROSS_HOLD + 1] != codes[0], codes
+    for number, (sign, lead) in enumerate(((1, deadband + 1),
+                                           (-1, deadband + CROSS_HYSTERESIS + 1))):
+        for _ in range(9000):
+            seen = await run.step(drift=sign * drift, enable=1)
+            if seen["realign"][0]:
+                break
+        crossing = run.crossings()
+        assert len(crossing) == number + 1, crossing
+        window, forward = crossing[-1]
+        assert forward == int(sign * drift > 0)
+        before = [s for s in run.seen if s["window"] == window - 1][0]
+        assert before["code"] == (1023 if forward else 0)
+        # The difference that allowed the crossing was seen in window C - 1
+        diff = follow_diff(before["u"], before["pos"])
+        assert abs(diff) == lead, diff
+        since = crossing[-2][0] if number else 0
+        waited = [s for s in run.seen
+                  if s["code"] == before["code"] and since < s["window"] < window]
+        if number:
+            assert len(waited) > 8 * CROSS_HYSTERESIS - 8, len(waited)
+        else:
+            assert len(waited) < 8 * (deadband + 2), len(waited)
+        for _ in range(CROSS_HOLD + 3):
+            await run.step(drift=sign * drift, enable=1)
+        codes = [s["code"] for s in run.seen if s["window"] >= window]
+        assert len(set(codes[:CROSS_HOLD + 1])) == 1 and codes[CROSS_HOLD + 1] != codes[0], codes
 
 
 @cocotb.test()
@@ -610,36 +750,118 @@ async def until_crossing(run, drift, limit=3000):
 
 
 @cocotb.test()
-async def restore_flag_over_restart(dut):
-    """Forward, back, forward again restore; a restart forgets the direction."""
+async def line_range_blocks_at_both_ends(dut):
+    """Two crossings each way reach the ends of the line range. The third is
+    blocked: the follower waits at the boundary code, the loop phase is held
+    at the limit with the integrator held, LINE_BLOCK is set from the next
+    window for as long as the block lasts and the interrupt fires once per
+    run of blocked windows. A restart brings the target back to 0."""
     run = MasterRun(dut)
     run.regs[TED_CTRL] = ted_ctrl(1, 1)
+    run.regs[LOOP_GAIN] = DRIFT_KP << 16 | 12 << 24
     await run.start()
-    assert await until_crossing(run, -1.0) == (1, 0, 0)
-    assert await until_crossing(run, 1.0) == (1, 1, 1)
-    assert await until_crossing(run, -1.0) == (1, 0, 1)
-    assert await until_crossing(run, -1.0, limit=5000) == (1, 0, 0)
+    assert await until_crossing(run, 1.0) == (1, 1)
+    assert await until_crossing(run, 1.0) == (1, 1)
+    assert run.seen[-1]["line_target"] == 2
+    first = run.bench.window + 1
+    for _ in range(1500):
+        seen = await run.step(drift=1.0, enable=1)
+        assert not seen["realign"][0], seen
+    blocked = [s["window"] for s in run.seen if s["line_block"]]
+    assert blocked and blocked[0] > first and seen["code"] == 1023 and seen["pos"] >> 10 == 2
+    # From the first blocked window on every window is blocked, with one interrupt
+    assert blocked == list(range(blocked[0], run.bench.window + 1)), blocked[:5]
+    assert [s["window"] for s in run.seen if s["irq"]] == [blocked[0]]
+    # The integrator moved while the follower caught up and holds once blocked
+    held = [s["integ"] for s in run.seen if s["window"] >= blocked[0]]
+    assert len(set(held)) == 1 and run.model.range_held_integ > 100, (set(held),
+                                                                      run.model.range_held_integ)
+    # The held integrator keeps the phase at the limit until the detector
+    # turns, then the block ends and the status clears
+    for _ in range(40):
+        seen = await run.step(drift=0.0, enable=1)
+    assert seen["line_block"] == 1
+    for _ in range(40):
+        seen = await run.step(drift=-1.0, enable=1)
+    assert seen["line_block"] == 0 and seen["irq"] == 0
+    for _ in range(4):
+        assert await until_crossing(run, -1.0) == (1, 0)
+    assert run.seen[-1]["line_target"] == -2
+    mark = run.bench.window + 1
+    for _ in range(1500):
+        seen = await run.step(drift=-1.0, enable=1)
+        assert not seen["realign"][0], seen
+    assert seen["code"] == 0 and seen["line_target"] == -2 and seen["line_block"] == 1
+    assert len([s for s in run.seen if s["irq"] and s["window"] >= mark]) == 1
+    # A block in data or quiet keeps the same rule, the unit does not restart itself
+    for state in (SEQ_DATA, 8, 9):
+        seen = await run.step(drift=-1.0, enable=1, state=state)
     await run.step(enable=0, restart=1)
     seen = await run.step(enable=0)
-    assert (seen["pos"], seen["u"]) == (0, 0)
-    assert await until_crossing(run, 1.0) == (1, 1, 0)
+    assert (seen["pos"], seen["u"], seen["line_target"], seen["line_block"]) == (0, 0, 0, 0)
 
 
 @cocotb.test()
-async def restore_only_soon_after(dut):
-    """A crossing back restores only while the last crossing is fewer than
-    RESTORE_TIMER_MAX enabled windows old. Disabled windows do not count."""
+async def line_block_whatever_the_inhibits(dut):
+    """A crossing that would leave the range counts as blocked even while
+    export, a frozen canceller or a diagnostics search inhibits it, and a
+    crossing back into the range is never blocked."""
     run = MasterRun(dut)
-    run.regs[TED_CTRL] = ted_ctrl(1, 1)
+    run.regs[TED_CTRL] = ted_ctrl(1, 0)
     await run.start()
-    assert await until_crossing(run, 1.0) == (1, 1, 0)
-    for _ in range(2 * RESTORE_TIMER_MAX):
-        await run.step(drift=0.0, enable=0)
-    assert await until_crossing(run, -1.0) == (1, 0, 1)
-    for _ in range(RESTORE_TIMER_MAX + 8):
-        seen = await run.step(drift=0.0, enable=1)
-        assert not seen["realign"][0], seen
-    assert await until_crossing(run, 1.0) == (1, 1, 0)
+    for _ in range(2):
+        assert await until_crossing(run, 1.0) == (1, 1)
+    for _ in range(CROSS_HOLD + 1100):
+        seen = await run.step(drift=1.0, enable=1, diag_busy=1)
+    assert seen["line_block"] == 1
+    for _ in range(5):
+        seen = await run.step(drift=1.0, enable=1, diag_busy=0, state=SEQ_EXPORT)
+        assert seen["line_block"] == 1
+    # A disabled window is not blocked
+    seen = await run.step(drift=1.0, enable=0, state=SEQ_DATA)
+    seen = await run.step(drift=1.0, enable=0)
+    assert seen["line_block"] == 0
+    for _ in range(DATA_SETTLE + 4):
+        await run.step(drift=0.0, enable=1)
+    assert await until_crossing(run, -1.0) == (1, 0)
+    assert run.seen[-1]["line_target"] == 1 and not any(s["line_block"] for s in run.seen[-5:])
+
+
+async def hold_flip_case(dut, master):
+    """A held loop steps by flipping phi bit 23, so a phase with a whole-symbol
+    part and bit 23 set keeps its whole-symbol part. LEVEL 0 runs the loop at
+    once, and an MSE above 0 never releases it, so writing a LEVEL afterwards
+    holds a loop that has moved."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = master << 2
+    run.regs[TED_CTRL] = ted_ctrl(1, 0)
+    run.regs[LOOP_GAIN] = DRIFT_KP << 16 | 14 << 24
+    await run.start()
+    big = [1 << 20] * NUM_PAIRS
+    for _ in range(1800):
+        seen = await run.step(drift=1.0, enable=1, mse=big)
+    assert seen["u"] >> 10 == 1 and seen["u"] & 512, seen
+    run.regs[TED_HOLD] = 10 | 50 << 16
+    whole = seen["u"] >> 10
+    for _ in range(400):
+        seen = await run.step(drift=1.0, enable=1, mse=big)
+        assert seen["u"] >> 10 == whole, seen
+    assert run.model.hold_steps >= 7
+    return run
+
+
+@cocotb.test()
+async def hold_step_flips_the_half_symbol_master(dut):
+    """The follower walks between the two phases of the search without a crossing."""
+    run = await hold_flip_case(dut, master=1)
+    assert len(run.crossings()) == 1 and run.seen[-1]["line_target"] == 1
+
+
+@cocotb.test()
+async def hold_step_flips_the_half_symbol_slave(dut):
+    """The flywheel term is added to the phase before the flip."""
+    run = await hold_flip_case(dut, master=0)
+    assert run.model.integ != 0 and run.model.flywheel_windows >= 400
 
 
 @cocotb.test()
@@ -695,7 +917,7 @@ async def acquisition_holds_the_integrator(dut):
 
 
 @cocotb.test()
-async def slave_role_unchanged(dut):
+async def slave_role_has_no_follower(dut):
     """In the slave role the code is phi[23:14] and there is neither a
     realignment nor an acquired phase, whatever the follower settings."""
     rng = random.Random(12)
@@ -705,7 +927,7 @@ async def slave_role_unchanged(dut):
     await run.start()
     for _ in range(3000):
         seen = await run.step(drift=1.5 + rng.uniform(-4, 4), enable=1)
-        assert seen["realign"] == (0, 0, 0) and seen["acquired"] == 0
+        assert seen["realign"] == (0, 0) and seen["acquired"] == 0
     assert seen["pos"] == 0 and len({s["code"] for s in run.seen}) > 500
 
 
@@ -722,13 +944,13 @@ async def blocked_crossing(dut, block, release, expected_delay=1):
             break
     for _ in range(60):
         seen = await run.step(drift=1.0, enable=1)
-        assert seen["code"] == 1023 and seen["realign"] == (0, 0, 0), seen
+        assert seen["code"] == 1023 and seen["realign"] == (0, 0), seen
     assert run.model.blocked > 30
     release(run)
     first = run.bench.window + 1
     for _ in range(expected_delay + 5):
         await run.step(drift=1.0, enable=1)
-    assert run.crossings() == [(first + expected_delay, 1, 0)], (run.crossings(), first)
+    assert run.crossings() == [(first + expected_delay, 1)], (run.crossings(), first)
 
 
 def set_freeze(address, value):
@@ -863,3 +1085,99 @@ async def hold_level_at_the_top(dut):
         await run.step(drift=1.0, enable=1, mse=[(1 << 32) - 1] * 4)
     moved = [s["window"] for s in run.seen if s["window"] > release and s["u"] != held_at]
     assert run.model.released and moved[0] == release + 2, (moved, release)
+
+
+@cocotb.test()
+async def slave_flywheel_in_every_state(dut):
+    """Once the integrator holds a frequency, the slave-role phase advances by
+    rs(I, 8) in every window in which the loop does not run: quiet, refresh,
+    an echo-state retrain, idle and unqualified windows. A restart clears it."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = 0
+    run.regs[LOOP_GAIN] = 8 << 16 | 9 << 24
+    await run.start()
+    for _ in range(400):
+        await run.step(drift=1.0, enable=1)
+    # Each segment reads the unit after its first window, whose inputs are
+    # already the segment's own, and checks the closed form 300 windows later
+    for state, enable, qualify in ((8, 0, 1), (9, 0, 1), (2, 0, 1), (0, 0, 0), (SEQ_DATA, 1, 0)):
+        inputs = dict(drift=3.0, enable=enable, state=state, qualify=[qualify] * NUM_PAIRS)
+        await run.step(**inputs)
+        integ = to_signed(int(dut.integ_q.value), 32)
+        phase = int(dut.phase_q.value)
+        assert integ > 1 << 16, integ
+        for _ in range(300):
+            await run.step(**inputs)
+        assert to_signed(int(dut.integ_q.value), 32) == integ, state
+        assert int(dut.phase_q.value) == (phase + 300 * rs(integ, 8)) % (1 << 28), state
+    await run.step(enable=0, restart=1)
+    for _ in range(20):
+        seen = await run.step(enable=0)
+    assert (seen["u"], seen["integ"]) == (0, 0)
+
+
+GEAR_KP, GEAR_KI = 5, 12
+
+
+@cocotb.test()
+async def slave_gears_step_up(dut):
+    """With KP_ACQ 1, KI_ACQ 4 and STEP 10 the gear moves up every 10 running
+    windows until KP 5 and KI 12 are reached at gear 4, where FREQ_LOCKED sets.
+    Disabled and unqualified windows do not count, and a restart goes back to
+    gear 0."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = 0
+    run.regs[LOOP_GAIN] = GEAR_KP << 16 | GEAR_KI << 24
+    run.regs[TED_GEAR] = gear_word(1, 4, 10)
+    await run.start()
+    running = 0
+    for i in range(90):
+        enable, qualify = int(i % 7 != 3), int(i % 5 != 1)
+        seen = await run.step(drift=0.3, enable=enable, qualify=[qualify] * NUM_PAIRS)
+        gear = min(running // 10, 4)
+        assert (seen["gear"], seen["freq_locked"]) == (gear, int(gear == 4)), (i, seen)
+        running += enable & qualify
+    assert seen["freq_locked"] == 1
+    await run.step(enable=0, restart=1)
+    seen = await run.step(enable=0)
+    assert (seen["gear"], seen["freq_locked"]) == (0, 0)
+    # STEP 0 turns the gears off, the loop uses KP and KI at once and counts
+    # as locked
+    run.regs[TED_GEAR] = gear_word(1, 4, 0)
+    for _ in range(60):
+        seen = await run.step(drift=0.3, enable=1)
+        assert (seen["gear"], seen["freq_locked"]) == (0, 1)
+    # Locked at once when the acquisition gains already reach the limits
+    run.regs[TED_GEAR] = gear_word(7, 20, 3)
+    await run.step(enable=0, restart=1)
+    seen = await run.step(drift=0.3, enable=1)
+    assert (seen["gear"], seen["freq_locked"]) == (0, 1)
+    # FREQ_LOCKED waits for the release of a held loop
+    run.regs[TED_HOLD] = 10
+    await run.step(enable=0, restart=1)
+    for _ in range(5):
+        seen = await run.step(drift=0.3, enable=1, mse=[1 << 12] * NUM_PAIRS)
+        assert (seen["gear"], seen["freq_locked"]) == (0, 0)
+    await run.step(drift=0.3, enable=1, mse=[100] * NUM_PAIRS)
+    seen = await run.step(drift=0.3, enable=1)
+    assert (seen["gear"], seen["freq_locked"]) == (0, 1)
+
+
+@cocotb.test()
+async def slave_gears_stop_at_fifteen(dut):
+    """A gear that cannot reach KP stops at 15, which counts as the last gear.
+    The master role has no gears."""
+    run = MasterRun(dut)
+    run.regs[CTRL] = 0
+    run.regs[LOOP_GAIN] = 31 << 16 | 31 << 24
+    run.regs[TED_GEAR] = gear_word(0, 0, 1)
+    await run.start()
+    for window in range(20):
+        seen = await run.step(drift=0.2, enable=1)
+        assert (seen["gear"], seen["freq_locked"]) == (min(window, 15), int(window >= 15))
+    run.regs[CTRL] = 1 << 2
+    for _ in range(3):
+        seen = await run.step(drift=0.2, enable=1, restart=1)
+    for _ in range(20):
+        seen = await run.step(drift=0.2, enable=1)
+        assert (seen["gear"], seen["freq_locked"]) == (0, 0)

@@ -19,7 +19,8 @@ GROUP_FIELDS = ["MU_ACQ", "MU_TRACK", "LEAK", "START", "FREEZE"]
 FIELD_MACROS = {
     "CTRL": [f"LOR_CTRL_{f}_MASK" for f in ("START", "SOFT_RESET", "ROLE_MASTER", "REF_PAIR")],
     "STATUS": [f"LOR_STATUS_{f}_MASK" for f in ("STATE", "EXPORT_READY", "DP_READY", "DATA_MODE",
-                                                 "PHASE_ACQUIRED", "DIAG_BUSY")]
+                                                 "PHASE_ACQUIRED", "DIAG_BUSY", "LINE_BLOCK",
+                                                 "FREQ_LOCKED", "ALIGN_DONE")]
     + [f"LOR_STATUS_MSE_ALARM_MASK({p})" for p in range(NUM_PAIRS)],
     "LOOP_START": [f"LOR_LOOP_START_{f}_MASK" for f in ("GAIN", "BLW", "TED")],
     "LOOP_GAIN": [f"LOR_LOOP_GAIN_{f}_MASK" for f in ("GAIN_SHIFT", "BLW_SHIFT", "TED_KP",
@@ -33,7 +34,7 @@ FIELD_MACROS = {
     + [f"LOR_PAIR_MAP_POL_MASK({i})" for i in range(NUM_PAIRS)],
     "COUNT_p": ["LOR_COUNT_CLIP_MASK", "LOR_COUNT_IMPULSE_MASK"],
     "PGA": [f"LOR_PGA_CODE_MASK({p})" for p in range(NUM_PAIRS)],
-    "PHASE": ["LOR_PHASE_CODE_MASK"],
+    "PHASE": [f"LOR_PHASE_{f}_MASK" for f in ("CODE", "LINE_OFFSET", "GEAR")],
     "GAIN_p": ["LOR_GAIN_VALUE_MASK"],
     "TED_CTRL": [f"LOR_TED_CTRL_{f}_MASK" for f in ("TARGET", "SLEW", "DEADBAND")],
     "TED_ACQUIRE": ["LOR_TED_ACQUIRE_WINDOWS_MASK"],
@@ -46,6 +47,10 @@ FIELD_MACROS = {
     "DIAG_TAP": ["LOR_DIAG_TAP_VALUE_MASK"],
     "DIAG_AMPLITUDE": ["LOR_DIAG_AMPLITUDE_VALUE_MASK"],
     "DIAG_DISTANCE": ["LOR_DIAG_DISTANCE_VALUE_MASK"],
+    "ALIGN": [f"LOR_ALIGN_PAIR_MASK({p})" for p in range(NUM_PAIRS)],
+    "TED_GEAR": [f"LOR_TED_GEAR_{f}_MASK" for f in ("KP_ACQ", "KI_ACQ", "STEP")],
+    "ALIGN_CTRL": [f"LOR_ALIGN_CTRL_{f}_MASK" for f in ("ENABLE", "DWELL", "MINUS", "LEVEL",
+                                                        "PLUS", "SETTLE")],
 }
 for _name in ("AGC", "ECHO", "FFE", "NEXT", "DFE", "REFRESH"):
     FIELD_MACROS[f"DURATION_{_name}"] = ["LOR_DURATION_WINDOWS_MASK"]

@@ -1,4 +1,4 @@
-"""Exact integer model of the echo and NEXT cancellers and their update ports."""
+"""Exact integer model of the transmit lines, the echo and NEXT cancellers and their update ports."""
 
 SLOTS = 3
 PHASES = 4
@@ -6,6 +6,11 @@ GUARD = 8
 COEF_W = 26
 EST_W = 27
 TX_W = 10
+# Line look-ahead, offset range and the delay from the follower position to
+# the offset step
+LINE_AHEAD = 2
+LINE_OFFSET_MAX = 2
+TARGET_DELAY = 3
 
 
 def to_signed(value, width):
@@ -15,6 +20,46 @@ def to_signed(value, width):
 
 def sat(value, width):
     return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+class TxLine:
+    """Transmit words, follower positions and the line offset of every window.
+
+    Word t(n) is captured at the edge into window n. In window T the line
+    offset is o[T], with o[T + 1] = o[T] + sgn(f[T - 3] - o[T]) and f[T] the
+    follower position held in window T (0 before window 0 and at reset), and
+    line age a holds t(T - 2 - o[T] - a).
+    """
+
+    def __init__(self, pairs):
+        self.words = [{} for _ in range(pairs)]
+        self.targets = {}
+        self.offsets = [0]
+
+    def set_words(self, index, words):
+        for pair, word in enumerate(words):
+            self.words[pair][index] = word
+
+    def set_target(self, window, target):
+        assert -LINE_OFFSET_MAX <= target <= LINE_OFFSET_MAX
+        self.targets[window] = target
+
+    def offset(self, window):
+        if window <= 0:
+            return 0
+        while len(self.offsets) <= window:
+            last = len(self.offsets) - 1
+            due = self.targets.get(last - TARGET_DELAY, 0)
+            self.offsets.append(self.offsets[last] + sign(due - self.offsets[last]))
+        return self.offsets[window]
+
+    def word(self, pair, window, age):
+        index = window - LINE_AHEAD - self.offset(window) - age
+        return self.words[pair].get(index, 0) if index >= 0 else 0
 
 
 class Canceller:
@@ -36,11 +81,6 @@ class Canceller:
         self.lanes = (taps + SLOTS - 1) // SLOTS
         self.regs = [0] * taps
         self.partial = {}
-        self.end_guard = 0
-        self.boundary_guard = 0
-        # Backward restores that took the boundary guard and that did not
-        self.guard_taken = 0
-        self.guard_refused = 0
 
     def reg_w(self, tap):
         return (self.head_w if tap < self.head_taps else self.tail_w) + GUARD
@@ -79,42 +119,6 @@ class Canceller:
         if tap is not None:
             self.regs[tap] = to_signed(word, self.reg_w(tap))
         return tap
-
-    def shift(self, forward, restore):
-        """Realignment move of every register by one tap, at a window edge.
-
-        Forward, tap j takes tap j - 1, the first tail tap takes the last head
-        tap scaled down to tail LSBs, and the old last head tap becomes the
-        boundary guard. Backward, the last head tap takes the boundary guard
-        when the move restores and the first tail tap still equals the guard
-        scaled down, and the first tail tap scaled up otherwise. The register
-        that leaves becomes the end guard, and the emptied end takes the end
-        guard when the move restores and 0 otherwise.
-        """
-        old = list(self.regs)
-        head = self.head_taps
-        fill = self.end_guard if restore else 0
-        if forward:
-            new = [fill] + old[:-1]
-            if head < self.taps:
-                new[head] = self.head_to_tail(old[head - 1])
-                self.boundary_guard = old[head - 1]
-            self.end_guard = old[-1]
-        else:
-            new = old[1:] + [fill]
-            if head < self.taps:
-                new[head - 1] = old[head] << self.tail_shift
-                if restore:
-                    if old[head] == self.head_to_tail(self.boundary_guard):
-                        new[head - 1] = self.boundary_guard
-                        self.guard_taken += 1
-                    else:
-                        self.guard_refused += 1
-            self.end_guard = old[0]
-        self.regs = new
-
-    def head_to_tail(self, value):
-        return sat(value >> self.tail_shift, self.reg_w(self.head_taps))
 
     def exact(self, window):
         return self.partial.get(window, 0)

@@ -113,7 +113,7 @@ async def visibility(dut, unit):
     word = -3
     constant = lambda: [word] * 4
     # Fill the whole line so every tap sees the constant word
-    for _ in range((model0.taps + 4) * SLOTS):
+    for _ in range((model0.taps + 8) * SLOTS):
         await bench.cycle(next_words=constant() if bench.slot == 0 else None)
 
     lanes = model0.lanes

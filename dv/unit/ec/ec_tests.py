@@ -3,7 +3,7 @@
 import cocotb
 
 import canc_scenarios
-import shift_scenarios
+import line_scenarios
 
 
 @cocotb.test()
@@ -25,12 +25,18 @@ async def visibility(dut):
 
 
 @cocotb.test()
-async def shift_rules(dut):
-    """Forward and backward moves, exact restores, double moves, the end guard and the boundary."""
-    await shift_scenarios.shift_rules(dut, "ec")
+async def line_moves(dut):
+    """Forward, backward, straight back, two in a row and the walk back to 0."""
+    await line_scenarios.line_moves(dut, "ec")
 
 
 @cocotb.test()
-async def shift_stream(dut):
-    """Random words and updates with realignments every few windows."""
-    await shift_scenarios.shift_stream(dut, "ec")
+async def line_round_trip(dut):
+    """Periodic words: a moved line gives the neighbouring estimate, a round trip the one before."""
+    await line_scenarios.line_round_trip(dut, "ec")
+
+
+@cocotb.test()
+async def line_stream(dut):
+    """Random words, updates and follower positions with line moves at random windows."""
+    await line_scenarios.line_stream(dut, "ec")

@@ -1,24 +1,27 @@
-"""Canceller unit benches on Verilator, reduced and full size."""
+"""Canceller unit benches on Verilator, reduced and full size, behind the transmit lines."""
 
 import pytest
 
 import lorsim
 
 RTL = lorsim.SRC_ROOT / "rtl"
+BENCH = lorsim.SRC_ROOT / "dv" / "unit" / "ec"
 SOURCES = [RTL / "lor_pkg.sv", RTL / "lor_booth_mul.sv", RTL / "lor_canc_lane.sv",
-           RTL / "lor_canc_tree.sv", RTL / "lor_canc_acc.sv", RTL / "lor_canc_core.sv"]
+           RTL / "lor_canc_tree.sv", RTL / "lor_canc_acc.sv", RTL / "lor_canc_core.sv",
+           RTL / "lor_afe_deskew.sv", RTL / "lor_afe_if.sv"]
+CHECKERS = ["lor_chk_reset_seen.sv", "lor_canc_chk.sv", "lor_canc_bind.sv", "lor_afe_if_chk.sv",
+            "lor_afe_if_bind.sv"]
 UNIT_ENV = {"PYTHONPATH": str(lorsim.DV / "unit" / "ec") + ":" + str(lorsim.DV)}
 
 
 def run_unit(unit, size, test_module):
     defines = {"LOR_REDUCED": 1} if size == "reduced" else {}
-    sources = SOURCES + [RTL / f"{unit}.sv", RTL / "chk" / "lor_chk_reset_seen.sv",
-                         RTL / "chk" / "lor_canc_chk.sv",
-                         RTL / "chk" / "lor_canc_bind.sv"]
-    # Only the canceller checker is compiled, because the shared checker list
-    # also binds into units that this bench does not build.
-    lorsim.run(f"{unit}_{size}", unit, test_module, sources=sources, defines=defines,
-               checkers=False, extra_env=UNIT_ENV)
+    sources = SOURCES + [RTL / f"{unit}.sv", BENCH / f"{unit}_unit_top.sv"]
+    sources += [RTL / "chk" / name for name in CHECKERS]
+    # Only the canceller and line checkers are compiled, because the shared
+    # checker list also binds into units that this bench does not build.
+    lorsim.run(f"{unit}_{size}", f"{unit}_unit_top", test_module, sources=sources,
+               defines=defines, checkers=False, extra_env=UNIT_ENV)
 
 
 # Full-size builds take minutes, so they run with the slow tests

@@ -1,4 +1,5 @@
-"""lor_ffe against a cycle model written from the FFE and Slot table sections."""
+"""lor_ffe against a cycle model written from the FFE, Symbol alignment and Slot
+table sections."""
 
 import random
 
@@ -15,6 +16,7 @@ GUARD = 8
 REG_W = 22
 COEF_W = 26
 X_W = 13
+FFE_W = 14
 SOFT_W = 14
 SOFT_SHIFT = 12
 LINE_DEPTH = TAPS + 3
@@ -126,6 +128,18 @@ class FfeModel:
     def pin(self, ref_pair):
         self.coef[ref_pair][PRE_TAP] = 0
 
+    def move(self, pair, step, ref_pair):
+        """Alignment move of one pair at a window edge, after that edge's writes."""
+        old = [self.register(pair, tap, ref_pair) for tap in range(TAPS)]
+        for tap in range(TAPS):
+            if tap == MAIN_TAP:
+                continue
+            if step > 0:
+                value = old[tap - 1] if tap >= 1 else 0
+            else:
+                value = old[tap + 1] if MAIN_TAP < tap < TAPS - 1 else 0
+            self.coef[pair][tap] = value
+
 
 @cocotb.test()
 async def random_windows(dut):
@@ -139,7 +153,8 @@ async def random_windows(dut):
         counts[key] = counts.get(key, 0) + int(bool(hit))
 
     for name in ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "ref_pair_i", "x_i",
-                 "coef_i", "wen_i", "realign_valid_i", "realign_forward_i"]:
+                 "coef_i", "wen_i", "realign_valid_i", "realign_forward_i", "align_apply_i",
+                 "align_later_i"]:
         getattr(dut, name).value = 0
     dut.rst_n.value = 1
     await Timer(1, unit="ns")
@@ -152,6 +167,7 @@ async def random_windows(dut):
     ref_pair = 0
     scale = 1
     write_rate = 0.3
+    move_rate = 0.02
     windows = 3000
     realign = {}
     last_realign = -100
@@ -168,6 +184,13 @@ async def random_windows(dut):
         if rng.random() < 0.01:
             scale = rng.choice([1, 1, 8, 512])
             write_rate = rng.choice([0.0, 0.3, 0.9])
+            move_rate = rng.choice([0.0, 0.02, 0.2])
+        # Alignment moves of pairs other than the reference pair
+        moves = {}
+        for pair in range(PAIRS):
+            if pair != ref_pair and rng.random() < move_rate:
+                moves[pair] = rng.choice([1, -1])
+                bump(f"move_{'later' if moves[pair] > 0 else 'earlier'}")
         for pair in range(PAIRS):
             if rng.random() < 0.02:
                 value = rng.choice([-(1 << (X_W - 1)), (1 << (X_W - 1)) - 1])
@@ -185,6 +208,8 @@ async def random_windows(dut):
             dut.ref_pair_i.value = ref_pair
             dut.realign_valid_i.value = int(window in realign)
             dut.realign_forward_i.value = int(realign.get(window) == "forward")
+            dut.align_apply_i.value = pack([int(p in moves) for p in range(PAIRS)], 1)
+            dut.align_later_i.value = pack([int(moves.get(p, 0) > 0) for p in range(PAIRS)], 1)
             dut.x_i.value = pack([model.xf(p, window - 6) for p in range(PAIRS)], X_W)
 
             # Writes go to the tap that the lane showed one window earlier
@@ -215,6 +240,14 @@ async def random_windows(dut):
                         bump("pinned_read" if pair == ref_pair else "precursor_read", seen != 0
                              or pair == ref_pair)
 
+            # First precursor for the alignment check, stated bits
+            pre = unpack(dut.pre_o.value, PAIRS, FFE_W)
+            for pair in range(PAIRS):
+                expected = model.register(pair, PRE_TAP, ref_pair) >> GUARD
+                assert pre[pair] == expected, (
+                    f"window {window} slot {slot} pair {pair}: precursor {pre[pair]}, "
+                    f"expected {expected}")
+
             # Soft values and the regressor line
             soft = unpack(dut.soft_o.value, PAIRS, SOFT_W)
             line = int(dut.xline_o.value)
@@ -239,11 +272,15 @@ async def random_windows(dut):
                 model.write(pair, tap, word)
                 bump(f"write_tap_{tap}")
             model.pin(ref_pair)
+            if slot == SLOTS - 1:
+                for pair, step in moves.items():
+                    model.move(pair, step, ref_pair)
+                    bump("move_with_write", any(p == pair for p, _ in writes))
         gap = realign.get(window + 1 - GAP_DELAY) == "backward"
         model.edge(window, gap)
         bump("gap_closed", gap)
 
     dut._log.info("cases: %s", counts)
-    for key in ["ref_change", "realign_forward", "realign_backward", "gap_closed", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
+    for key in ["move_later", "move_earlier", "move_with_write", "ref_change", "realign_forward", "realign_backward", "gap_closed", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
             f"write_tap_{tap}" for tap in range(TAPS)]:
         assert counts.get(key, 0) >= 3, f"case {key} seen {counts.get(key, 0)} times"

@@ -3,7 +3,12 @@
 NUM_PAIRS = 4
 SKEW_MAX = 12
 LAT_OUT = 11
-FIFO_ENTRIES = SKEW_MAX + 2
+# Depth SKEW + 1 - alignment, up to SKEW_MAX + 2, and one spare entry
+FIFO_ENTRIES = SKEW_MAX + 4
+# Transmit line look-ahead and the windows from a follower position to the
+# line offset step it causes
+LINE_AHEAD = 2
+TARGET_DELAY = 3
 # The output side acts on a realignment held in window C at the edge that ends
 # window C + 17, the window that holds index n_w
 REALIGN_OUTPUT_DELAY = 17
@@ -17,6 +22,11 @@ def sat(value, width):
 
 def rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift if shift else value
+
+
+def depths(cfg):
+    """Deskew depth of every pair, SKEW (clamped) + 1 - alignment."""
+    return [min(d, SKEW_MAX) + 1 - a for d, a in zip(cfg["skew"], cfg["align"])]
 
 
 def rs(value, shift):
@@ -61,6 +71,9 @@ class FrontModel:
         self.late_memo = {}
         self.realign = {}
         self.overflow = False
+        # Follower positions held in each window and the line offsets
+        self.targets = {}
+        self.offsets = [0]
 
     # Values held in window T
     def blw(self, t, p):
@@ -91,6 +104,17 @@ class FrontModel:
             erasure.append(e)
         return soft, dec, erasure
 
+    def line_offset(self, t):
+        """o[t + 1] = o[t] + sgn(f[t - 3] - o[t]), 0 before window 1."""
+        if t <= 0:
+            return 0
+        while len(self.offsets) <= t:
+            last = len(self.offsets) - 1
+            due = self.targets.get(last - TARGET_DELAY, 0)
+            offset = self.offsets[last]
+            self.offsets.append(offset + (due > offset) - (due < offset))
+        return self.offsets[t]
+
     def pcs(self, t):
         """Lane outputs (valid, soft, dec, erasure) held in slot 0 of window t.
         A read at the window edge uses the pair map held in window t - 1, and
@@ -119,7 +143,7 @@ class FrontModel:
         if t < 1 or t - 1 not in self.cfg:
             return idle
         cfg = self.cfg[t - 1]
-        depth = [min(d, SKEW_MAX) for d in cfg["skew"]]
+        depth = depths(cfg)
         if t < LAT_OUT + max(depth):
             return idle
         soft, dec, erasure = [], [], []
@@ -138,8 +162,10 @@ class FrontModel:
     def expected(self, t):
         out = {}
         out["adc_s0"] = self.adc.get(t, [0] * 4)
-        out["txline"] = [[self.tx.get(t - a, [0] * 4)[p] for a in range(self.tx_depth)]
+        start = t - LINE_AHEAD - self.line_offset(t)
+        out["txline"] = [[self.tx.get(start - a, [0] * 4)[p] for a in range(self.tx_depth)]
                          for p in range(NUM_PAIRS)]
+        out["line_offset"] = self.line_offset(t)
         out["lpi"] = self.lpi.get(t, 0)
         out["data_start"] = self.data_start.get(t, 0)
         out["phase"] = t % 4
@@ -166,15 +192,17 @@ class FrontModel:
     def deskew(self, t, win):
         """Deskew FIFOs at the edge that ends window t."""
         cfg = win["cfg"]
-        depth = [min(d, SKEW_MAX) for d in cfg["skew"]]
-        if not self.started or depth != self.depth_prev:
+        depth = depths(cfg)
+        changed = depth != self.depth_prev
+        if not self.started or changed:
             # Line up on the newest depth + 1 entries of each pair
             for p in range(NUM_PAIRS):
                 self.unread[p] = min(len(self.history[p]), FIFO_ENTRIES, depth[p] + 1)
         read = all(self.unread[p] > depth[p] for p in range(NUM_PAIRS))
         if read:
             self.lanes[t + 1] = self.read()
-            self.started = True
+        # A depth that a pair has not filled yet keeps every pair aligning
+        self.started = read or (self.started and not changed)
 
         # A forward realignment drops index n_w, a backward one writes a
         # placeholder ahead of it. The real entries carry no erasure.
@@ -209,6 +237,7 @@ class FrontModel:
         self.cfg[t] = cfg
         self.slc[t] = win
         self.realign[t] = win.get("realign")
+        self.targets[t] = win["target"]
         adc = self.adc.get(t, [0] * 4)
         self.deskew(t, win)
 

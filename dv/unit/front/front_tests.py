@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from front_model import FrontModel, NUM_PAIRS
+from front_model import FrontModel, NUM_PAIRS, depths
 
 
 def to_signed(value, width):
@@ -44,6 +44,8 @@ class Stimulus:
         self.bubbles = False
         self.realigns = False
         self.last_realign = None
+        self.moves = False
+        self.target = 0
         self.model = None
 
     def new_cfg(self):
@@ -56,6 +58,7 @@ class Stimulus:
             pair_map = [r.randrange(NUM_PAIRS) for _ in range(NUM_PAIRS)]
         return {
             "skew": skew,
+            "align": [r.choice([-1, 0, 0, 1]) for _ in range(NUM_PAIRS)],
             "pair_map": pair_map,
             "polarity": [r.randrange(2) for _ in range(NUM_PAIRS)],
             "gain_init": r.choice([128, 256, 1, 0, 65535, r.randrange(1 << 16)]),
@@ -83,6 +86,14 @@ class Stimulus:
         r = self.rng
         if r.random() < (0.0005 if self.agc_only else 0.01):
             self.cfg = self.new_cfg()
+        if not self.agc_only and r.random() < 0.01:
+            # One pair takes its other symbol alignment
+            align = list(self.cfg["align"])
+            pair = r.randrange(NUM_PAIRS)
+            align[pair] = r.choice([a for a in (-1, 0, 1) if a != align[pair]])
+            self.cfg = dict(self.cfg, align=align)
+        if self.moves and r.random() < 0.15:
+            self.target = r.randint(-2, 2)
         if self.agc_only:
             # Long steady levels, so whole AGC blocks see one amplitude
             self.agc_en = 1
@@ -104,7 +115,7 @@ class Stimulus:
         if self.bubbles and t >= 9 and r.random() < 0.01:
             # Single-pair bubbles only while no pair holds an extra entry
             fifo = self.model
-            depth = [min(d, 12) for d in self.cfg["skew"]]
+            depth = depths(self.cfg)
             settled = all(u <= d + 1 for u, d in zip(fifo.unread, depth))
             if settled and r.random() < 0.4:
                 valid[r.randrange(NUM_PAIRS)] = 0
@@ -120,6 +131,7 @@ class Stimulus:
         return {
             "cfg": dict(self.cfg),
             "realign": realign,
+            "target": self.target,
             "state": self.state,
             "restart": restart,
             "agc_en": self.agc_en,
@@ -165,6 +177,8 @@ def drive_window(dut, win):
     dut.slc_erasure_i.value = pack([o[2] for o in win["out"]], 1)
     dut.realign_valid_i.value = int(win["realign"] is not None)
     dut.realign_forward_i.value = int(win["realign"] == "forward")
+    dut.line_target_i.value = win["target"] & 7
+    dut.align_i.value = pack(cfg["align"], 2)
 
 
 def drive_word(dut, adc, tx, lpi, data_start):
@@ -180,7 +194,8 @@ def zero_inputs(dut):
                  "cfg_blw_shift_i", "cfg_agc_high_i", "cfg_agc_low_i", "cfg_clip_hold_i",
                  "seq_state_i", "seq_restart_i", "seq_agc_i", "seq_gain_i", "seq_blw_i", "ec_est_i", "nx_est_i",
                  "slc_soft_i", "slc_dec_i", "slc_erasure_i", "slc_valid_i", "slc_err_i",
-                 "slc_unreduced_i", "slc_qualify_i", "realign_valid_i", "realign_forward_i"]:
+                 "slc_unreduced_i", "slc_qualify_i", "realign_valid_i", "realign_forward_i",
+                 "line_target_i", "align_i"]:
         getattr(dut, name).value = 0
 
 
@@ -196,6 +211,7 @@ def seen_outputs(dut, tx_depth):
     return {
         "adc_s0": unpack(dut.adc_s0_o.value, 4, 11),
         "txline": [unpack(line >> (p * per_pair), tx_depth, 10) for p in range(NUM_PAIRS)],
+        "line_offset": to_signed(int(dut.line_offset_o.value), 3),
         "lpi": int(dut.lpi_s0_o.value),
         "data_start": int(dut.data_start_s0_o.value),
         "phase": int(dut.tb_phase_o.value),
@@ -233,7 +249,9 @@ def tally(counts, exp, model, t):
         cfg = model.cfg[t - 1]
         bump("pcs_negated_min", any(cfg["polarity"][i] and soft[i] == 8191 for i in range(4)))
         bump("pcs_deep_skew", max(cfg["skew"]) >= 12)
-        bump("pcs_extra_entry", any(u > min(d, 12) + 1 for u, d in zip(model.unread, cfg["skew"])))
+        bump("pcs_deepest", max(depths(cfg)) == 14)
+        bump("pcs_depth_zero", min(depths(cfg)) == 0)
+        bump("pcs_extra_entry", any(u > d + 1 for u, d in zip(model.unread, depths(cfg))))
         bump("pcs_erasure", any(exp["pcs"][3]))
     bump("pcs_second", t in model.second)
     bump("pcs_bubble", not valid and model.realign.get(t - 19) == "forward")
@@ -249,6 +267,12 @@ def tally(counts, exp, model, t):
         bump("pga_up", any(a > b for a, b in zip(model.pga[t], model.pga[t - 1])))
         bump("pga_down", any(a < b for a, b in zip(model.pga[t], model.pga[t - 1])))
         bump("skew_change", t - 2 in model.cfg and model.cfg[t - 1]["skew"] != model.cfg[t - 2]["skew"])
+        bump("align_change", t - 2 in model.cfg and model.cfg[t - 1]["skew"] == model.cfg[t - 2]["skew"]
+             and model.cfg[t - 1]["align"] != model.cfg[t - 2]["align"])
+        step = model.line_offset(t) - model.line_offset(t - 1)
+        bump("line_hold", step == 1)
+        bump("line_advance", step == -1)
+        bump("line_limit", abs(model.line_offset(t)) == 2)
     if t >= 1:
         # Cases where rounding half away from zero differs from rnd() and floor
         win = model.slc[t - 1]
@@ -340,13 +364,15 @@ async def random_windows_with_resets(dut):
 
     stim = Stimulus(2024, tx_depth)
     counts = {}
-    segments = [(3000, False, False, False), (700, False, False, False),
-                (2500, False, True, False), (4000, True, False, False),
-                (3000, False, False, True)]
-    for windows, agc_only, bubbles, realigns in segments:
+    segments = [(3000, False, False, False, True), (700, False, False, False, False),
+                (2500, False, True, False, True), (4000, True, False, False, False),
+                (3000, False, False, True, True)]
+    for windows, agc_only, bubbles, realigns, moves in segments:
         stim.agc_only = agc_only
         stim.bubbles = bubbles
         stim.realigns = realigns
+        stim.moves = moves
+        stim.target = 0
         stim.last_realign = None
         if agc_only:
             stim.cfg.update(agc_high=768, agc_low=384)
@@ -363,7 +389,8 @@ async def random_windows_with_resets(dut):
         stim.state = 0
     dut._log.info("checked fields: %s", counts)
     for key in ["pcs_valid", "pcs_second", "pcs_erasure", "pcs_bubble", "pcs_negated_min",
-                "pcs_deep_skew", "pcs_extra_entry", "ffe_x_inner", "ffe_x_sat",
+                "pcs_deep_skew", "pcs_deepest", "pcs_depth_zero", "pcs_extra_entry",
+                "align_change", "line_hold", "line_advance", "line_limit", "ffe_x_inner", "ffe_x_sat",
                 "clip_block", "clip_free", "gain_moved", "gain_clamped", "blw_moved",
                 "blw_saturated", "pga_up", "pga_down", "skew_change", "gain_negative_half",
                 "gain_positive_half", "restart_clear", "restart_in_agc"]:

@@ -13,6 +13,8 @@ module lor_front_tb
     input logic pcs_data_start_i,
     input logic realign_valid_i,
     input logic realign_forward_i,
+    input logic signed [LineOffW-1:0] line_target_i,
+    input logic [NumPairs-1:0][AlignW-1:0] align_i,
     output logic [NumPairs-1:0][SoftW-1:0] pcs_rx_soft_o,
     output logic [NumPairs-1:0][DecW-1:0] pcs_rx_dec_o,
     output logic [NumPairs-1:0] pcs_rx_erasure_o,
@@ -25,6 +27,7 @@ module lor_front_tb
     output logic [PhaseW-1:0] tb_phase_o,
     output logic [NumPairs-1:0][AdcW-1:0] adc_s0_o,
     output logic [NumPairs-1:0][TxLineDepth-1:0][TxW-1:0] txline_s0_o,
+    output logic signed [LineOffW-1:0] line_offset_o,
     output logic lpi_s0_o,
     output logic data_start_s0_o,
 
@@ -73,6 +76,7 @@ module lor_front_tb
   loop_ctrl_t loop;
   slicer_out_t [NumPairs-1:0] slc;
   realign_t realign;
+  align_status_t align;
 
   always_comb begin
     cfg = '0;
@@ -95,6 +99,9 @@ module lor_front_tb
     realign.valid = realign_valid_i;
     realign.forward = realign_forward_i;
 
+    align = '0;
+    align.pair = align_i;
+
     slc = '0;
     for (int p = 0; p < NumPairs; p++) begin
       slc[p].soft_value = slc_soft_i[p];
@@ -115,10 +122,13 @@ module lor_front_tb
       .pcs_lpi_i(pcs_lpi_i),
       .pcs_data_start_i(pcs_data_start_i),
       .ted_afe_realign_i(realign),
+      .ted_afe_line_target_i(line_target_i),
+      .align_all_status_i(align),
       .cfg_i(cfg),
       .afe_all_tb_o(tb),
       .afe_rxf_adc_s0_o(adc_s0_o),
       .afe_all_txline_s0_o(txline_s0_o),
+      .afe_all_line_offset_o(line_offset_o),
       .afe_seq_lpi_s0_o(lpi_s0_o),
       .afe_seq_data_start_s0_o(data_start_s0_o),
       .slc_afe_out_s9_i(slc),

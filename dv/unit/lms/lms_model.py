@@ -172,9 +172,35 @@ def realign_blocked(window, realignments):
                for c in realignments)
 
 
-def write_held(window, realignments):
+def line_held(window, realignments):
+    """Windows C + 2 and C + 3 of a realignment held in C."""
     return any(c + REALIGN_SHIFT - REALIGN_BEFORE <= window < c + REALIGN_SHIFT
                for c in realignments)
+
+
+# Alignment move decided in T_d: the pair's block is held in T_d + 1 to
+# T_d + 29 and its writes wait in T_d + 1 and T_d + 2
+ALIGN_BLOCK_LAST = 29
+ALIGN_CARRY_LAST = 2
+
+
+def pair_held(window, pair, align_decisions):
+    return any(p == pair and d + 1 <= window <= d + ALIGN_CARRY_LAST for d, p in align_decisions)
+
+
+def align_blocked(window, pair, align_decisions):
+    return any(p == pair and d + 1 <= window <= d + ALIGN_BLOCK_LAST for d, p in align_decisions)
+
+
+def write_held(window, tap, realignments, align_decisions=()):
+    """Whether a write of this tap whose slot falls in this window waits a round.
+
+    A realignment holds the echo and NEXT taps, and an alignment move only the
+    FFE and DFE taps of its own pair.
+    """
+    if tap.kind in ("echo", "next"):
+        return line_held(window, realignments)
+    return pair_held(window, tap.owner, align_decisions)
 
 
 # Restart clear

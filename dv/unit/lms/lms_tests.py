@@ -21,8 +21,11 @@ CFG_PAIR_MAP_FROM_TOP = 28
 # coef_req_t is req, write, index, wdata and coef_rsp_t is done, err, rdata
 REQ_W = 47
 INDEX_W = 13
-# realign_t is valid, forward, restore
-REALIGN_VALID_BIT = 2
+# realign_t is valid, forward
+REALIGN_VALID_BIT = 1
+# align_move_t is block, carry, apply and later, one bit per pair but carry
+ALIGN_MOVE_W = 3 * m.NUM_PAIRS + 1
+ALIGN_CARRY_BIT = 2 * m.NUM_PAIRS
 
 m.configure(os.environ.get("LOR_LMS_SIZE", "reduced"))
 
@@ -64,6 +67,9 @@ class Scenario:
     qualify_prob = 0.9
     # Windows C that hold a realignment
     realignments = ()
+    # Windows T_d in which an alignment move is decided, with the pair. Moves
+    # of one pair are at least 30 windows apart, as the block keeps them.
+    align_decisions = ()
 
     def mu(self, rng, group):
         return rng.choice([0, 1, 2, 3, rng.randrange(4, 12), rng.randrange(12, 32)])
@@ -125,6 +131,7 @@ class Bench:
         self.pair_map = [0, 1, 2, 3]
         self.restart = False
         self.realign_word = 0
+        self.align_word = 0
         self.clear_windows = set()
         self.window = -1
         self.total = 3 * (scenario.windows + 1) + 3
@@ -142,6 +149,8 @@ class Bench:
         assert len(dut.ffe_lms_xline_s6_i) == m.NUM_PAIRS * m.FFE_LINE_DEPTH * m.FFE_IN_W
         assert len(dut.slc_lms_out_s9_i) == m.NUM_PAIRS * SLICER_OUT_W
         assert len(dut.seq_lms_group_i) == len(m.GROUPS) * GROUP_CTRL_W
+        assert len(dut.ted_lms_realign_i) == REALIGN_VALID_BIT + 1
+        assert len(dut.align_lms_move_i) == ALIGN_MOVE_W
         for port, (name_in, _, name_wen, lanes) in PORTS.items():
             assert len(getattr(dut, name_in)) == PORT_ROWS[port] * lanes * m.COEF_W, port
             assert len(getattr(dut, name_wen)) == PORT_ROWS[port] * lanes, port
@@ -162,6 +171,15 @@ class Bench:
         self.realign_word = rng.randrange(1 << REALIGN_VALID_BIT)
         if window in sc.realignments:
             self.realign_word |= 1 << REALIGN_VALID_BIT
+        # Block and carry as lor_align drives them. The engine takes only the
+        # block, so apply and later are random.
+        self.align_word = rng.randrange(1 << ALIGN_CARRY_BIT)
+        for p in range(m.NUM_PAIRS):
+            if m.align_blocked(window, p, sc.align_decisions):
+                self.align_word |= 1 << (ALIGN_CARRY_BIT + 1 + p)
+            if m.pair_held(window, p, sc.align_decisions):
+                self.align_word |= 1 << ALIGN_CARRY_BIT
+                self.stats["align_carry"] += 1
         for g in m.GROUPS:
             self.ctrl[g] = (int(rng.random() < sc.enable_prob), sc.mu(rng, g), sc.leak(rng, g))
         self.ref_pair = sc.ref_pair(rng, window)
@@ -194,6 +212,7 @@ class Bench:
         dut.rxf_lms_gain_i.value = pack(self.gain, GAIN_W)
         dut.seq_lms_restart_i.value = int(self.restart)
         dut.ted_lms_realign_i.value = self.realign_word
+        dut.align_lms_move_i.value = self.align_word
 
     def regressor(self, tap):
         if tap.kind == "ffe":
@@ -294,20 +313,38 @@ class Bench:
             carried = False
             while True:
                 if self.slot_of(slot) == (True, tap.round_pos):
-                    if not (write and m.write_held(slot // 3 - 1, self.sc.realignments)):
+                    if not (write and m.write_held(slot // 3 - 1, tap, self.sc.realignments,
+                                                   self.sc.align_decisions)):
                         break
                     carried = True
                 slot += 1
             if carried:
                 self.stats["write_carried"] += 1
-            if not write and m.write_held(slot // 3 - 1, self.sc.realignments):
-                self.stats["read_near_shift"] += 1
+            self.count_passed(tap, write, slot // 3 - 1, carried)
             access.update(slot=slot, done=slot + (m.WRITE_DONE if write else m.READ_DONE),
                           err=0)
             bound = m.WINDOW_BOUND["carried" if carried else "write" if write else "read"]
             if access["done"] - cycle > bound:
                 self.errors.append(f"model: {tap} done {access['done'] - cycle} > {bound}")
         self.access = access
+
+    def count_passed(self, tap, write, window, carried):
+        """Counts the slots served next to an event that does not concern the tap."""
+        sc = self.sc
+        near_line = m.line_held(window, sc.realignments)
+        near_move = any(m.pair_held(window, p, sc.align_decisions) for p in range(m.NUM_PAIRS))
+        if not write and (near_line or near_move):
+            self.stats["read_near_shift"] += 1
+        if not write:
+            return
+        if tap.kind in ("echo", "next") and near_move:
+            self.stats["canceller_passed_move"] += 1
+        if tap.kind in ("ffe", "dfe") and near_line:
+            self.stats["pair_passed_line"] += 1
+        if tap.kind in ("ffe", "dfe") and near_move:
+            self.stats["pair_passed_move"] += 1
+            if carried:
+                self.stats["carried_past_move"] += 1
 
     def window_step(self, cycle):
         """Check the response of this cycle and drive the request for it."""
@@ -417,11 +454,11 @@ class Bench:
                         tap, decide, value)
                 self.window_slot(cycle)
         self.dut._log.info("model events: %s", dict(sorted(self.stats.items())))
-        # Nothing lands next to a canceller shift, in windows C + 3 and C + 4
+        # No canceller tap is written next to its shift, in windows C + 3 and C + 4
         shift_windows = {c + m.REALIGN_SHIFT + d for c in self.sc.realignments for d in (-1, 0)}
         for tap, cycles in self.writes.items():
             for cycle in cycles:
-                if cycle // 3 - 1 in shift_windows:
+                if tap.kind in ("echo", "next") and cycle // 3 - 1 in shift_windows:
                     self.errors.append(f"cycle {cycle}: {tap} written next to a shift")
         assert not self.errors, f"{len(self.errors)} mismatches, first: " + "; ".join(
             self.errors[:8])
@@ -729,3 +766,80 @@ async def window_realign(dut):
     await bench.run()
     bench.require("write_carried", "read_near_shift", "realign_blocked",
                   "write_over_update", "write_in_clear", "clear")
+
+
+class AlignMoves(WindowTraffic):
+    """Window traffic around alignment moves, which carry the FFE and DFE
+    writes of the moving pair in windows T_d + 1 and T_d + 2 to the next round.
+    Decisions fall in every round phase, next to a realignment and next to
+    restarts, and cycle over the pairs other than the reference pair."""
+
+    windows = 500
+    enable_prob = 0.8
+    qualify_prob = 0.8
+    align_decisions = tuple((d, (0, 2, 3)[i % 3])
+                            for i, d in enumerate((10, 17) + tuple(range(31, 480, 13))))
+    realignments = (120, 300)
+    restart_windows = (70, 201, 355)
+
+    def restart(self, rng, window):
+        return window in self.restart_windows
+
+    def near(self, window):
+        return any(d - 2 <= window <= d + 3 for d, _ in self.align_decisions)
+
+    def pick_tap(self, rng, bench):
+        return rng.choice(bench.taps)
+
+    def access(self, rng, bench):
+        if self.near(bench.window) and rng.random() < 0.9:
+            bench.stats["access_near_move"] += 1
+            tap = self.pick_tap(rng, bench)
+            write = rng.random() < 0.75 and not m.refused(tap, bench.ref_pair)
+            return self.tap_access(rng, bench, tap, write)
+        return super().access(rng, bench)
+
+
+@cocotb.test()
+async def window_align(dut):
+    bench = Bench(dut, AlignMoves(), seed=12)
+    await bench.run()
+    bench.require("write_carried", "align_carry", "access_near_move", "write_over_update",
+                  "read", "write_ffe", "canceller_passed_move", "pair_passed_move")
+
+
+class MovesFourApart(AlignMoves):
+    """Two pairs decide moves four windows apart, so a write carried by the
+    first move meets the second one in its next slot and must not wait again.
+    Some moves share their carry windows with a realignment."""
+
+    windows = 420
+    align_decisions = tuple(
+        (d + offset, pair)
+        for d, pairs in zip(range(10, 380, 31), [(0, 2), (3, 0), (2, 3)] * 5)
+        for offset, pair in zip((0, 4), pairs))
+    realignments = (40, 102, 226)
+    restart_windows = ()
+
+    def near(self, window):
+        return any(d - 2 <= window <= d + 7 for d, _ in self.align_decisions)
+
+    # Mostly FFE and DFE taps of the pairs that move next
+    def pick_tap(self, rng, bench):
+        moving = {p for d, p in self.align_decisions if d - 2 <= bench.window <= d + 3}
+        taps = [t for t in bench.taps if t.kind in ("ffe", "dfe") and t.owner in moving]
+        if taps and rng.random() < 0.8:
+            return rng.choice(taps)
+        return rng.choice(bench.taps)
+
+
+@cocotb.test()
+async def window_moves_four_apart(dut):
+    scenario = MovesFourApart()
+    for pair in range(m.NUM_PAIRS):
+        own = [d for d, p in scenario.align_decisions if p == pair]
+        assert all(b - a >= m.ALIGN_BLOCK_LAST + 1 for a, b in zip(own, own[1:])), pair
+    bench = Bench(dut, scenario, seed=13)
+    await bench.run()
+    bench.require("write_carried", "carried_past_move", "pair_passed_move",
+                  "canceller_passed_move", "pair_passed_line", "write_dfe", "write_ffe")

@@ -19,6 +19,8 @@ SOFT_W = 14
 LAT_ERR = 9
 ANNOUNCE_LEAD = 32
 LAT_OUT = 11
+# The PCS output of index n is held in window n + 12 + d_p - a_p
+LAT_PCS = 12
 SWITCH_WINDOW = 24
 SKEW_MAX = 12
 
@@ -70,6 +72,11 @@ class DfeTaps:
     def stated(self):
         return [[r >> GUARD for r in regs] for regs in self.regs]
 
+    def move_earlier(self, pair):
+        """Alignment move by -1: tap 1 takes the training level (2048 stated) and
+        every other tap the one before it."""
+        self.regs[pair] = [2048 << GUARD] + self.regs[pair][:-1]
+
 
 class SlicerModel:
     """Slices one index per window for every pair, from the specification."""
@@ -78,20 +85,23 @@ class SlicerModel:
         self.a_hist = [deque([1] * (DFE_TAPS + 1), maxlen=DFE_TAPS + 1) for _ in range(NUM_PAIRS)]
         self.x_hist = [deque([0] * DFE_TAPS, maxlen=DFE_TAPS) for _ in range(NUM_PAIRS)]
         self.switch_index = None
+        self.last_state = IDLE
         self.last_skews = [0] * NUM_PAIRS
+        self.last_aligns = [0] * NUM_PAIRS
         self.stats = dict(sum_low=0, sum_high=0, tie=0, rounding_decides=0)
 
     def mode(self, window, state, pair):
         """Mode and switch-window flag for the index sliced in `window`."""
         n = window - 8
+        n_p = None if self.switch_index is None else self.switch_index[pair]
+        # The switch window holds in every state, so a retrain inside it does not
+        # qualify the rest of it
+        switch = n_p is not None and n_p <= n < n_p + SWITCH_WINDOW
         if state in (FFE, NEXT, DFE, EXPORT):
-            return TRAINING, False
+            return TRAINING, switch
         if state in (DATA, QUIET, REFRESH):
-            n_p = self.switch_index[pair]
-            if n >= n_p:
-                return DATA_MODE, n <= n_p + SWITCH_WINDOW - 1
-            return TRAINING, False
-        return RESIDUAL, False
+            return (DATA_MODE if n >= n_p else TRAINING), switch
+        return RESIDUAL, switch
 
     def count_sum(self, s, dfe):
         """Coverage of the training sum: its range, ties and fraction bits."""
@@ -103,18 +113,18 @@ class SlicerModel:
         floored = s - (dfe >> DFE_FRACTION) >= 0
         self.stats["rounding_decides"] += floored != (s - rnd(dfe, DFE_FRACTION) >= 0)
 
-    def slice(self, window, state, soft, taps, skews, threshold):
+    def slice(self, window, state, soft, taps, skews, threshold, aligns=(0, 0, 0, 0)):
         """Results of index window - 8, given the inputs held in `window` and
         the stated taps held in the window before."""
         # The announcement is sampled in window T_a, the window before the
         # first data window, and the depths of that window count
-        if state == DATA and self.switch_index is None:
+        if state == DATA and self.last_state not in (DATA, QUIET, REFRESH):
             t_a = window - 1
-            self.switch_index = [t_a + ANNOUNCE_LEAD - LAT_OUT - min(d, SKEW_MAX)
-                                 for d in self.last_skews]
-        if state not in (DATA, QUIET, REFRESH):
-            self.switch_index = None
+            self.switch_index = [t_a + ANNOUNCE_LEAD - LAT_PCS - min(d, SKEW_MAX) + a
+                                 for d, a in zip(self.last_skews, self.last_aligns)]
+        self.last_state = state
         self.last_skews = list(skews)
+        self.last_aligns = list(aligns)
         n = window - 8
         results = []
         for p in range(NUM_PAIRS):

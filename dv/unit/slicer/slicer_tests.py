@@ -7,8 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from slicer_model import (AGC, ANNOUNCE_LEAD, COEF_W, DATA, DATA_MODE, DFE, DFE_LANES, DFE_TAPS,
-                          DFE_FRACTION, DFE_W, ECHO, EXPORT, FFE, IDLE, LAT_OUT, NEXT, NUM_PAIRS, QUIET,
-                          REBUILD_SHIFT, REFRESH, SKEW_MAX, SOFT_W, TRAINING, DfeTaps,
+                          DFE_FRACTION, DFE_W, ECHO, EXPORT, FFE, IDLE, LAT_PCS, NEXT, NUM_PAIRS, QUIET,
+                          REBUILD_SHIFT, REFRESH, RESIDUAL, SKEW_MAX, SOFT_W, TRAINING, DfeTaps,
                           SlicerModel, realign_blocked, rnd, sat, to_signed)
 
 FIELDS = [("soft", "out_soft_o", SOFT_W), ("unreduced", "out_unreduced_o", SOFT_W),
@@ -32,6 +32,11 @@ class Scenario:
         self.skews = [list(skews) for _ in states]
         self.writes = {}
         self.realignments = set()
+        # Alignment a_p held in every window, the pairs whose block is held
+        # and the moves that act at the edge ending a window
+        self.aligns = [[0] * NUM_PAIRS for _ in states]
+        self.align_block = [[0] * NUM_PAIRS for _ in states]
+        self.moves = {}
 
     def preload(self, rng, first_window, tap_range):
         """Write every DFE tap once through the update port, in four windows.
@@ -56,7 +61,8 @@ class Scenario:
 
     def switch_index(self, pair):
         t_a = self.first_data_window() - 1
-        return t_a + ANNOUNCE_LEAD - LAT_OUT - min(self.skews[t_a][pair], SKEW_MAX)
+        return (t_a + ANNOUNCE_LEAD - LAT_PCS - min(self.skews[t_a][pair], SKEW_MAX)
+                + self.aligns[t_a][pair])
 
 
 def field(value, pair, width, signed):
@@ -100,7 +106,8 @@ class Bench:
         dut.rst_ni.value = 0
         for name in ("tb_slot_i", "tb_phase_i", "tb_win_edge_i", "tb_run_i", "cfg_skew_i",
                      "cfg_impulse_threshold_i", "seq_state_i", "seq_hold_i", "realign_valid_i",
-                     "soft_i", "clip_block_i", "coef_i", "wen_i"):
+                     "soft_i", "clip_block_i", "coef_i", "wen_i", "align_pair_i", "align_block_i",
+                     "align_apply_i", "align_later_i"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
@@ -118,6 +125,11 @@ class Bench:
         dut.seq_state_i.value = sc.state[w] if live else IDLE
         dut.seq_hold_i.value = sc.hold[w] if live else 0
         dut.realign_valid_i.value = int(window in sc.realignments)
+        moves = sc.moves.get(window, {})
+        dut.align_pair_i.value = pack(sc.aligns[w] if live else [0] * NUM_PAIRS, 2)
+        dut.align_block_i.value = pack(sc.align_block[w] if live else [0] * NUM_PAIRS, 1)
+        dut.align_apply_i.value = pack([int(p in moves) for p in range(NUM_PAIRS)], 1)
+        dut.align_later_i.value = pack([int(moves.get(p, 0) > 0) for p in range(NUM_PAIRS)], 1)
         dut.soft_i.value = pack(sc.soft[w] if live else [0] * NUM_PAIRS, SOFT_W)
         dut.clip_block_i.value = pack(sc.clip[w] if live else [0] * NUM_PAIRS, 1)
         writes = sc.writes.get((window, slot), {})
@@ -133,6 +145,8 @@ class Bench:
         blocked = realign_blocked(window, sc.realignments)
         self.compare(f"window {window} slc_mon_realign_block", int(blocked),
                      int(dut.realign_block_o.value))
+        self.compare(f"window {window} slc_mon_align_block", pack(sc.align_block[window], 1),
+                     int(dut.align_block_o.value))
         for p in range(NUM_PAIRS):
             exp = expected[p]
             for key, port, width in FIELDS:
@@ -141,7 +155,7 @@ class Bench:
             seen_hist = [(hist >> (p * DFE_TAPS + k)) & 1 for k in range(DFE_TAPS)]
             self.compare(f"window {window} pair {p} dec_hist", exp["dec_hist"], seen_hist)
             exp_q = (exp["qualify"] & (1 - sc.clip[window][p]) & (1 - sc.hold[window]) &
-                     (1 - blocked))
+                     (1 - blocked) & (1 - sc.align_block[window][p]))
             self.compare(f"window {window} pair {p} slc_all_qualify", exp_q, (qualify >> p) & 1)
             self.qualify_seen[(window, p)] = (qualify >> p) & 1
             if exp["qualify"] and not sc.clip[window][p] and not sc.hold[window]:
@@ -186,9 +200,15 @@ class Bench:
                     window, sc.state[w] if live else IDLE,
                     sc.soft[w] if live else [0] * NUM_PAIRS,
                     snapshots.get(window - 1, [[0] * DFE_TAPS] * NUM_PAIRS),
-                    sc.skews[w] if live else [0] * NUM_PAIRS, sc.threshold[w] if live else 0)
+                    sc.skews[w] if live else [0] * NUM_PAIRS, sc.threshold[w] if live else 0,
+                    sc.aligns[w] if live else [0] * NUM_PAIRS)
             for lane, word in writes.items():
                 self.taps.write(lane, window % 4, slot, word)
+            # A move acts at the window edge, after the write-backs landing there
+            if slot == 2:
+                for p, step in sc.moves.get(window, {}).items():
+                    if step < 0:
+                        self.taps.move_earlier(p)
 
     def finish(self, minimum=None):
         self.dut._log.info(f"{self.checks} comparisons, {len(self.errors)} mismatches, "
@@ -341,6 +361,25 @@ async def data_switch_per_pair(dut):
 
 
 @cocotb.test()
+async def retrain_in_switch_window(dut):
+    """A retrain to echo before the switch windows end leaves the rest of them unqualified."""
+    plan = [(IDLE, 4), (AGC, 4), (ECHO, 6), (FFE, 6), (NEXT, 4), (DFE, 4), (EXPORT, 10),
+            (DATA, 30), (ECHO, 40)]
+    skews = (0, 5, 12, 15)
+    sc, bench = await switch_case(dut, plan, skews, 41)
+    bench.finish({(RESIDUAL, 0, 0): 40})
+    retrain = sc.state.index(ECHO, sc.first_data_window())
+    for p in range(NUM_PAIRS):
+        n_p = sc.switch_index(p)
+        modes = {n: out for n, q, out in bench.seen if q == p}
+        residual = range(retrain - 8, n_p + 24)
+        assert len(residual) > 0, f"pair {p} left its switch window before the retrain"
+        assert all(modes[n]["qualify"] == 0 for n in residual), \
+            f"pair {p} qualified a residual error inside its switch window"
+        assert modes[n_p + 24]["qualify"] == 1, f"pair {p} still blocked after its switch window"
+
+
+@cocotb.test()
 async def data_switch_through_quiet(dut):
     """Quiet before the switch and SKEW writes after the announcement move no switch."""
     plan = [(IDLE, 4), (ECHO, 4), (FFE, 8), (EXPORT, 6), (DATA, 6), (QUIET, 5), (REFRESH, 6),
@@ -489,3 +528,64 @@ async def realign_block(dut):
         for p in range(NUM_PAIRS):
             seen = bench.qualify_seen[(window, p)]
             assert seen == want, f"window {window} pair {p}: qualify {seen}, expected {want}"
+
+
+@cocotb.test()
+async def align_moves(dut):
+    """Alignment moves in training: a move by -1 starts DFE tap 1 at the training
+    level and moves the other taps one place along after the write-backs of the
+    same edge, a move by +1 leaves the taps, and the block drops qualify."""
+    rng = random.Random(71)
+    plan = [(IDLE, 4), (ECHO, 6), (FFE, 300), (NEXT, 100)]
+    states = states_from(plan)
+    sc = Scenario(states, skews=(0, 3, 9, 12))
+    sc.preload(rng, 0, [256, 256, 256, 256])
+    counts = {"earlier": 0, "later": 0, "write_at_move": 0}
+    for w in range(len(states)):
+        for p in range(NUM_PAIRS):
+            sc.soft[w][p] = rng.choice((-512, 512)) + rng.randrange(-400, 400)
+            sc.align_block[w][p] = int(rng.random() < 0.2)
+        if w > 20 and rng.random() < 0.15:
+            pair = rng.randrange(NUM_PAIRS)
+            step = rng.choice((1, -1))
+            sc.moves[w] = {pair: step}
+            counts["earlier" if step < 0 else "later"] += 1
+        # Write-backs in the windows around the moves, some at the move edge
+        if w > 20 and rng.random() < 0.3:
+            slot = rng.randrange(3)
+            lanes = rng.sample(range(DFE_LANES), rng.randrange(1, DFE_LANES + 1))
+            sc.writes[(w, slot)] = {lane: rng.randrange(-(1 << 21), 1 << 21) & ((1 << COEF_W) - 1)
+                                    for lane in lanes}
+            if slot == 2 and w in sc.moves:
+                counts["write_at_move"] += 1
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 1, 0): 4 * 200})
+    dut._log.info(f"moves {counts}")
+    assert min(counts.values()) >= 5, f"too few cases: {counts}"
+
+
+@cocotb.test()
+async def data_switch_with_alignment(dut):
+    """Each pair switches at T_a + 32 - 12 - d_p + a_p with the SKEW and alignment of
+    the announcement window, at both ends of the deskew range."""
+    plan = [(IDLE, 4), (AGC, 4), (ECHO, 6), (FFE, 6), (NEXT, 4), (DFE, 4), (EXPORT, 10),
+            (DATA, 90)]
+    rng = random.Random(41)
+    states = states_from(plan)
+    sc = Scenario(states, skews=(0, 12, 0, 12))
+    first_data = states.index(DATA)
+    for w in range(len(states)):
+        # The alignment of the announcement window counts, not a later one
+        sc.aligns[w] = [-1, 1, 1, -1] if w < first_data else [0, 0, -1, 1]
+        for p in range(NUM_PAIRS):
+            sc.soft[w][p] = rng.randrange(-1500, 1500)
+    sc.preload(rng, 0, [64, 64, 64, 64])
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(DATA_MODE, 0, 0): 4 * 24})
+    for p in range(NUM_PAIRS):
+        n_p = sc.switch_index(p)
+        seen = {n: out for n, q, out in bench.seen if q == p}
+        assert seen[n_p - 1]["dec"] in (8, -8) and seen[n_p]["dec"] % 2 == 1, \
+            f"pair {p} did not switch at index {n_p}"

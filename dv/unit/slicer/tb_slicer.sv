@@ -13,6 +13,10 @@ module tb_slicer
     input logic [3:0] seq_state_i,
     input logic seq_hold_i,
     input logic realign_valid_i,
+    input logic [NumPairs-1:0][AlignW-1:0] align_pair_i,
+    input logic [NumPairs-1:0] align_block_i,
+    input logic [NumPairs-1:0] align_apply_i,
+    input logic [NumPairs-1:0] align_later_i,
     input logic [NumPairs-1:0][SoftW-1:0] soft_i,
     input logic [NumPairs-1:0] clip_block_i,
     output logic [NumPairs-1:0][SoftW-1:0] out_soft_o,
@@ -27,6 +31,7 @@ module tb_slicer
     output logic [NumPairs-1:0] out_valid_o,
     output logic [NumPairs-1:0] qualify_o,
     output logic realign_block_o,
+    output logic [NumPairs-1:0] align_block_o,
     output logic [NumPairs-1:0][DfeTaps-1:0] dec_hist_o,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] coef_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] coef_i,
@@ -37,6 +42,8 @@ module tb_slicer
   csr_cfg_t cfg;
   loop_ctrl_t loop;
   realign_t realign;
+  align_move_t move;
+  align_status_t status;
   slicer_out_t [NumPairs-1:0] out;
 
   always_comb begin
@@ -52,6 +59,12 @@ module tb_slicer
     loop.hold = seq_hold_i;
     realign = '0;
     realign.valid = realign_valid_i;
+    move = '0;
+    move.block = align_block_i;
+    move.apply = align_apply_i;
+    move.later = align_later_i;
+    status = '0;
+    status.pair = align_pair_i;
   end
 
   lor_slicer u_slicer (
@@ -62,11 +75,14 @@ module tb_slicer
       .seq_slc_state_i(seq_state_e'(seq_state_i)),
       .seq_slc_loop_i(loop),
       .ted_slc_realign_i(realign),
+      .align_slc_move_i(move),
+      .align_slc_status_i(status),
       .ffe_slc_soft_s8_i(soft_i),
       .rxf_slc_clip_block_i(clip_block_i),
       .slc_all_out_s9_o(out),
       .slc_all_qualify_o(qualify_o),
       .slc_mon_realign_block_o(realign_block_o),
+      .slc_mon_align_block_o(align_block_o),
       .slc_lms_dec_hist_s9_o(dec_hist_o),
       .slc_lms_coef_o(coef_o),
       .lms_slc_coef_i(coef_i),

@@ -1,0 +1,320 @@
+"""lor_align against a window model written from the Symbol alignment section."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+PAIRS = 4
+FFE_W = 14
+ALIGN_W = 2
+SLOTS = 3
+PHASES = 4
+LEVEL = 256
+SETTLE_UNIT = 256
+COUNT_MAX = 0xFFFF
+BLOCK_LAST = 29
+APPLY_DELAY = 2
+
+STATE_IDLE, STATE_AGC, STATE_ECHO, STATE_FFE, STATE_NEXT = 0, 1, 2, 3, 4
+STATE_DFE, STATE_EXPORT, STATE_DATA, STATE_QUIET, STATE_REFRESH = 5, 6, 7, 8, 9
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def pack(values, width):
+    word = 0
+    for i, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (i * width)
+    return word
+
+
+def ctrl_word(enable, dwell, minus, plus, settle, level):
+    return enable | (dwell << 4) | (minus << 8) | (level << 12) | (plus << 16) | (settle << 24)
+
+
+class AlignModel:
+    """a_p, k_p, u, ALIGN_DONE and the moves in flight, one step per window."""
+
+    def __init__(self):
+        self.align = [0] * PAIRS
+        self.done = False
+        self.count = [0] * PAIRS
+        self.settle = 0
+        # Each move is [decided window, pair, step, dropped]
+        self.moves = []
+
+    def block(self, pair, T):
+        return any(m[1] == pair and m[0] + 1 <= T <= m[0] + BLOCK_LAST for m in self.moves)
+
+    def carry(self, T):
+        return any(m[0] + 1 <= T <= m[0] + APPLY_DELAY for m in self.moves)
+
+    def apply(self, pair, T, restart):
+        """Step of the move of `pair` that acts at the edge ending T, else 0. A
+        restart held in T drops it."""
+        if restart:
+            return 0
+        for decided, move_pair, step, dropped in self.moves:
+            if move_pair == pair and decided + APPLY_DELAY == T and not dropped:
+                return step
+        return 0
+
+    def step(self, T, w):
+        """Values held in window T + 1 from the inputs held in window T."""
+        ctrl = w["ctrl"]
+        if w["role_master"]:
+            settled = w["acquired"]
+        else:
+            settled = w["freq_locked"] and self.settle >= SETTLE_UNIT * ctrl["settle"]
+        decided = []
+        events = []
+        for p in range(PAIRS):
+            quiet = ctrl["level"] == 0 or w["mse"][p] < 1 << ctrl["level"]
+            if not quiet and ctrl["enable"] and w["state"] in (STATE_FFE, STATE_NEXT):
+                events.append("mse_gate")
+            active = (ctrl["enable"] and p != w["ref_pair"]
+                      and w["state"] in (STATE_FFE, STATE_NEXT) and settled and quiet
+                      and not self.done and not self.block(p, T))
+            pre = w["pre"][p]
+            delta = 0
+            if active:
+                if ctrl["minus"] and pre <= -LEVEL * ctrl["minus"] and self.align[p] > -1:
+                    delta = -1
+                elif ctrl["plus"] and pre >= LEVEL * ctrl["plus"] and self.align[p] < 1:
+                    delta = 1
+            if delta == 0:
+                self.count[p] = 0
+            elif self.count[p] + 1 >= 1 << ctrl["dwell"]:
+                self.count[p] = 0
+                decided.append([T, p, delta, False])
+                events.append(f"decide_{'up' if delta > 0 else 'down'}")
+            else:
+                self.count[p] = min(self.count[p] + 1, COUNT_MAX)
+            if active and pre in (-LEVEL * ctrl["minus"], LEVEL * ctrl["plus"]):
+                events.append("level_equal")
+            if (active and ((ctrl["minus"] and pre <= -LEVEL * ctrl["minus"]
+                             and self.align[p] == -1)
+                            or (ctrl["plus"] and pre >= LEVEL * ctrl["plus"]
+                                and self.align[p] == 1))):
+                events.append("limit_refused")
+            if (ctrl["enable"] and p != w["ref_pair"] and self.block(p, T)
+                    and w["state"] in (STATE_FFE, STATE_NEXT)):
+                events.append("blocked_check")
+        if w["loop_ted"] and w["freq_locked"]:
+            self.settle = min(self.settle + 1, COUNT_MAX)
+        flying = any(m[0] + 1 <= T <= m[0] + APPLY_DELAY for m in self.moves)
+        if STATE_DFE <= w["state"] <= STATE_REFRESH and not flying:
+            if not self.done:
+                events.append("done")
+            self.done = True
+        for p in range(PAIRS):
+            step = self.apply(p, T, w["restart"])
+            if step:
+                self.align[p] += step
+                events.append("applied")
+        self.moves.extend(decided)
+        if w["restart"]:
+            for m in self.moves:
+                if m[0] >= T - APPLY_DELAY and not m[3]:
+                    m[3] = True
+                    events.append("dropped")
+            self.align = [0] * PAIRS
+            self.done = False
+            self.count = [0] * PAIRS
+            self.settle = 0
+        self.moves = [m for m in self.moves if T + 1 <= m[0] + BLOCK_LAST]
+        return events
+
+
+class Stimulus:
+    """Sequencer walk with restarts, loop flags and precursors that sit past
+    the levels for stretches."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.state = STATE_IDLE
+        self.left = 3
+        self.restart_next = False
+        self.role_master = 0
+        self.acquired = 0
+        self.freq_locked = 0
+        self.loop_ted = 1
+        self.ref_pair = 0
+        self.new_ctrl()
+        self.pre_mode = [0] * PAIRS
+        self.pre_left = [0] * PAIRS
+        self.mse = [0] * PAIRS
+
+    def new_ctrl(self):
+        rng = self.rng
+        self.ctrl = {
+            "enable": int(rng.random() < 0.9),
+            "dwell": rng.choice([0, 0, 1, 2, 3, 4]),
+            "minus": rng.choice([0, 1, 4, 6, 6, 15]),
+            "plus": rng.choice([0, 1, 12, 20, 20, 31]),
+            "settle": rng.choice([0, 0, 1, 2]),
+            "level": rng.choice([0, 0, 10, 15]),
+        }
+
+    def pre_value(self, p):
+        rng = self.rng
+        if self.pre_left[p] == 0:
+            self.pre_left[p] = rng.randrange(1, 40)
+            minus = LEVEL * self.ctrl["minus"]
+            plus = LEVEL * self.ctrl["plus"]
+            self.pre_mode[p] = rng.choice([
+                0, rng.randrange(-minus - 300, -minus + 1) if minus else 0,
+                -minus, -minus + 1, plus, plus - 1,
+                min(rng.randrange(plus, plus + 300), (1 << (FFE_W - 1)) - 1),
+                -(1 << (FFE_W - 1)), (1 << (FFE_W - 1)) - 1,
+                rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1))])
+        self.pre_left[p] -= 1
+        if rng.random() < 0.03:
+            return rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1))
+        return self.pre_mode[p]
+
+    def window(self):
+        rng = self.rng
+        restart = 0
+        if self.restart_next:
+            restart = 1
+            self.restart_next = False
+            self.state = STATE_AGC
+            self.left = rng.randrange(1, 4)
+        else:
+            self.left -= 1
+            if self.left <= 0:
+                order = {STATE_IDLE: STATE_AGC, STATE_AGC: STATE_ECHO, STATE_ECHO: STATE_FFE,
+                         STATE_FFE: STATE_NEXT, STATE_NEXT: STATE_DFE, STATE_DFE: STATE_EXPORT,
+                         STATE_EXPORT: STATE_DATA, STATE_DATA: STATE_QUIET,
+                         STATE_QUIET: STATE_REFRESH, STATE_REFRESH: STATE_DATA}
+                self.state = order[self.state]
+                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300)}
+                low, high = lengths.get(self.state, (2, 12))
+                self.left = rng.randrange(low, high)
+                if self.state == STATE_DATA and rng.random() < 0.5:
+                    self.restart_next = True
+                if self.state == STATE_DATA and rng.random() < 0.2:
+                    # Retrain into the FFE phase keeps the choice
+                    self.state = STATE_FFE
+            if self.state in (STATE_FFE, STATE_NEXT) and rng.random() < 0.001:
+                self.restart_next = True
+        if rng.random() < 0.003:
+            self.new_ctrl()
+        if rng.random() < 0.002:
+            self.role_master ^= 1
+        if rng.random() < 0.01:
+            self.acquired ^= 1
+        if rng.random() < 0.01:
+            self.freq_locked ^= 1
+        if rng.random() < 0.005:
+            self.loop_ted ^= 1
+        for p in range(PAIRS):
+            if rng.random() < 0.02:
+                level = rng.choice([10, 10, 15])
+                self.mse[p] = rng.choice([0, rng.randrange(1 << level), rng.randrange(1 << level),
+                                          (1 << level) - 1, 1 << level, rng.randrange(1 << 32)])
+        if self.state in (STATE_IDLE, STATE_AGC) and rng.random() < 0.05:
+            self.ref_pair = rng.randrange(PAIRS)
+        return {
+            "ctrl": dict(self.ctrl),
+            "state": self.state,
+            "restart": restart,
+            "role_master": self.role_master,
+            "acquired": self.acquired,
+            "freq_locked": self.freq_locked,
+            "loop_ted": self.loop_ted,
+            "ref_pair": self.ref_pair,
+            "pre": [self.pre_value(p) for p in range(PAIRS)],
+            "mse": list(self.mse),
+        }
+
+
+@cocotb.test()
+async def random_training(dut):
+    rng = random.Random(11)
+    model = AlignModel()
+    stimulus = Stimulus(rng)
+    counts = {}
+
+    for name in ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "role_master_i",
+                 "ref_pair_i", "align_ctrl_i", "state_i", "loop_ted_i", "restart_i",
+                 "acquired_i", "freq_locked_i", "pre_i", "mse_i"]:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(3, unit="ns")
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+
+    windows = 40000
+    for T in range(windows):
+        w = stimulus.window()
+        ctrl = w["ctrl"]
+        for slot in range(SLOTS):
+            await FallingEdge(dut.clk)
+            dut.tb_run_i.value = 1
+            dut.tb_win_edge_i.value = int(slot == SLOTS - 1)
+            dut.tb_slot_i.value = slot
+            dut.tb_phase_i.value = T % PHASES
+            dut.role_master_i.value = w["role_master"]
+            dut.ref_pair_i.value = w["ref_pair"]
+            dut.align_ctrl_i.value = ctrl_word(ctrl["enable"], ctrl["dwell"], ctrl["minus"],
+                                               ctrl["plus"], ctrl["settle"], ctrl["level"])
+            dut.mse_i.value = pack(w["mse"], 32)
+            dut.state_i.value = w["state"]
+            dut.loop_ted_i.value = w["loop_ted"]
+            dut.restart_i.value = w["restart"]
+            dut.acquired_i.value = w["acquired"]
+            dut.freq_locked_i.value = w["freq_locked"]
+            # The precursor of window T is the one of its read slot. Later
+            # slots show what a write-back of the next window would leave.
+            if slot == 0:
+                pre = w["pre"]
+            else:
+                pre = [rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1))
+                       for _ in range(PAIRS)]
+            dut.pre_i.value = pack(pre, FFE_W)
+            await ReadOnly()
+
+            seen_align = [to_signed(int(dut.align_o.value) >> (ALIGN_W * p), ALIGN_W)
+                          for p in range(PAIRS)]
+            assert seen_align == model.align, (
+                f"window {T} slot {slot}: alignment {seen_align}, expected {model.align}")
+            assert int(dut.align_done_o.value) == int(model.done), (
+                f"window {T} slot {slot}: done {int(dut.align_done_o.value)}, "
+                f"expected {int(model.done)}")
+            block = int(dut.block_o.value)
+            apply = int(dut.apply_o.value)
+            later = int(dut.later_o.value)
+            for p in range(PAIRS):
+                expected = model.block(p, T)
+                assert (block >> p) & 1 == int(expected), (
+                    f"window {T} pair {p}: block {(block >> p) & 1}, expected {int(expected)}")
+                step = model.apply(p, T, w["restart"])
+                assert (apply >> p) & 1 == int(step != 0), (
+                    f"window {T} pair {p}: apply {(apply >> p) & 1}, expected {int(step != 0)}")
+                if step:
+                    assert (later >> p) & 1 == int(step > 0), (
+                        f"window {T} pair {p}: later {(later >> p) & 1}, step {step}")
+            assert int(dut.carry_o.value) == int(model.carry(T)), (
+                f"window {T}: carry {int(dut.carry_o.value)}, expected {int(model.carry(T))}")
+
+        for event in model.step(T, w):
+            counts[event] = counts.get(event, 0) + 1
+        if w["restart"]:
+            counts["restart"] = counts.get("restart", 0) + 1
+        if not w["role_master"] and model.settle >= SETTLE_UNIT and ctrl["settle"]:
+            counts["slave_settle"] = counts.get("slave_settle", 0) + 1
+
+    dut._log.info("cases: %s", counts)
+    for key in ["decide_up", "decide_down", "applied", "dropped", "done", "restart",
+                "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate"]:
+        assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
