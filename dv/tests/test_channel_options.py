@@ -183,3 +183,25 @@ def test_far_step_delays_the_partner(master):
     assert np.array_equal(words[:, :40], _far_only(plain, 300, codes)[:, :40])
     assert np.allclose(words[:, 40:], _far_only(delayed, 300, codes)[:, 40:], atol=1e-9)
     assert stepped.cursor_symbol(360, 0) == delayed.cursor_symbol(360, 0)
+
+
+@pytest.mark.parametrize("master", [False, True])
+def test_far_ramp_spreads_the_delay(master):
+    ramped = _quiet_channel(master)
+    plain = _quiet_channel(master)
+    delayed = _quiet_channel(master, pair_delay=(0.2, 0.2, 0.2, 0.2))
+    ramped.far_ramp(320, 339, 0.2)
+    with pytest.raises(ValueError):
+        ramped.far_ramp(299, 310, 0.1)
+    with pytest.raises(ValueError):
+        ramped.far_ramp(350, 340, 0.1)
+    codes = [200] * 80
+    words = _far_only(ramped, 300, codes)
+    assert np.array_equal(words[:, :20], _far_only(plain, 300, codes)[:, :20])
+    assert np.allclose(words[:, 40:], _far_only(delayed, 300, codes)[:, 40:], atol=1e-9)
+
+    # Word 329 is ten twentieths of the way, so it sits where a delay of 0.1 puts it
+    halfway = _quiet_channel(master, pair_delay=(0.1, 0.1, 0.1, 0.1))
+    middle = _far_only(halfway, 300, codes)
+    assert np.allclose(words[:, 29], middle[:, 29], atol=1e-9)
+    assert not np.allclose(words[:, 28], middle[:, 28], atol=1e-6)

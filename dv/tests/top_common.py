@@ -6,7 +6,7 @@ from lortb.pins import BenchError
 STATE_NAMES = ("idle", "agc", "echo", "ffe", "next", "dfe", "export", "data", "quiet", "refresh")
 FFE_MAIN_TAP = 4
 FFE_PRECURSOR = FFE_MAIN_TAP - 1
-LAT_OUT = 11
+LAT_OUT = 12
 
 
 def check(condition, message):
@@ -55,9 +55,9 @@ async def wait_state(env, state, limit=100_000):
 class Word0Check:
     """Checks in every run that the soft output of the main-tap index carries word 0.
 
-    With identity pair map, no polarity and no skew, index 4 comes out in
-    window 15 and its soft value follows from word 0 and the gain of the last
-    idle window up to window 4 (the gain that xf(0) uses).
+    With identity pair map, no polarity, no skew and no alignment, index 4
+    comes out in window 16 and its soft value follows from word 0 and the gain
+    of the last idle window up to window 4 (the gain that xf(0) uses).
     """
 
     def __init__(self, env):

@@ -19,6 +19,9 @@ AMPLITUDE_FACTOR = 2.0
 # is 2^2 head LSB, so both banks move at one rate per EST
 ECHO_STEPS = {"GROUP_EC_HEAD": 0x0200_0D06, "GROUP_EC_TAIL": 0x0200_0F08}
 SEARCH_LIMIT = 200
+# Echo tap j meets the transmit word of delay j + 2 at line offset 0, so a
+# channel tap (a delay) is two above the echo tap that cancels it
+LINE_AHEAD = 2
 
 
 def signed(value, width):
@@ -30,9 +33,13 @@ class DiagReflections(LorTest):
     reduced = True
     length = 10
     seed = 21
-    reflections = ((2.5, 0.25), (7.0, 0.25))
-    # (pair, FIRST_TAP, reflection expected to be the largest from there)
-    searches = ((2, 5, 0), (0, 10, 1))
+    # The nearer connector is the stronger one, so that on pair 2 its peak stands
+    # clear of the farther one's in the adapted taps
+    reflections = ((2.5, 0.35), (7.0, 0.25))
+    # (pair, FIRST_TAP, reflection expected to be the largest from there), in
+    # echo taps. The hybrid's own echo ends below tap 7 and the first
+    # reflection at tap 8
+    searches = ((2, 7, 0), (0, 12, 1))
     durations = {"DURATION_AGC": 512, "DURATION_ECHO": 8000}
     settle = 5000
 
@@ -72,12 +79,14 @@ class DiagReflections(LorTest):
             tap, amplitude, distance = await self.search(env, pair, first_tap)
             placed = channel.plant.placed[number, pair]
             echo = channel.echo(env.run.model.window)[pair]
-            expected_tap = int(np.argmax(np.abs(placed)))
-            check(first_tap + int(np.argmax(np.abs(echo[first_tap:]))) == expected_tap,
+            peak = int(np.argmax(np.abs(placed)))
+            first_delay = first_tap + LINE_AHEAD
+            check(first_delay + int(np.argmax(np.abs(echo[first_delay:]))) == peak,
                   f"the reflection at {self.reflections[number][0]} m is not the largest from "
                   f"tap {first_tap}, the case is set up wrong")
+            expected_tap = peak - LINE_AHEAD
             code = env.scoreboard.last_out.pga[pair]
-            expected = echo[expected_tap] * HEAD_LSB_PER_UNIT * float(pga_gain(code))
+            expected = echo[peak] * HEAD_LSB_PER_UNIT * float(pga_gain(code))
             self.results[f"pair {pair} from tap {first_tap}"] = (
                 f"tap {tap} (channel {expected_tap}), amplitude {amplitude} "
                 f"(channel {expected:.0f} at PGA {code}), distance {distance}")

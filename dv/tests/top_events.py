@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 from cocotb.utils import get_sim_time
+from lormodel.model import SWITCH_WINDOW
 from lortb import ChannelSource, ClipBursts, LorTest, RandomSource, regmap, run_uvm_test
 from lortb.pins import ADC_W, PERIOD_PS, TX_W, pack
 from top_common import FFE_MAIN_TAP, FFE_PRECURSOR, STATE_NAMES, check, program, wait_state
@@ -36,11 +37,16 @@ class StateLog:
         return None
 
 
+# The export check only counts an average that has run for 2^(MSE_SHIFT + 2) windows
+# of the DFE phase, so the restart cases shorten the average to fit their phases
+SHORT_AVERAGE = 6
+
+
 class StartupRestart(LorTest):
     """MSE_THRESH_DATA of 1 fails the export check, so the start-up begins again."""
 
     durations = {"DURATION_AGC": 600, "DURATION_ECHO": 300, "DURATION_FFE": 300,
-                 "DURATION_NEXT": 200, "DURATION_DFE": 400}
+                 "DURATION_NEXT": 200, "DURATION_DFE": 400, "MSE_CTRL": SHORT_AVERAGE}
 
     def configure(self, env):
         env.make_source = lambda run: ChannelSource(3, 12, True)
@@ -105,12 +111,65 @@ class StartupRestart(LorTest):
         check(log.first_change(restart, AGC, ECHO) is not None, "start-up did not run again from AGC")
 
 
+NOISY_DB = -20.0
+THRESHOLDS = [f"MSE_THRESH_{phase}" for phase in ("ECHO", "FFE", "NEXT", "DFE", "DATA")]
+
+
+class NoisyStartupRestart(LorTest):
+    """Short phases on a channel with noise 46 dB above the default leave every average
+    far above the reset MSE_THRESH_DATA, so the start-up restarts from AGC and runs
+    again. The phases alone would fail the check too, at 90,000 to 120,000 on the
+    default channel, so the noise only keeps the case failing if they grow."""
+
+    durations = {"DURATION_AGC": 600, "DURATION_ECHO": 300, "DURATION_FFE": 300,
+                 "DURATION_NEXT": 200, "DURATION_DFE": 400, "MSE_CTRL": SHORT_AVERAGE}
+
+    def configure(self, env):
+        env.make_source = lambda run: ChannelSource(3, 12, True, noise_db=NOISY_DB)
+
+    async def body(self):
+        env = self.env
+        log = StateLog(env)
+        levels = {}
+        env.scoreboard.window_hooks.append(
+            lambda run, window, out: levels.__setitem__(
+                window, [run.model.cfg.read(regmap.addr_of(f"MSE_{pair}")) for pair in range(4)]))
+        await env.start_bench()
+        for name in THRESHOLDS:
+            record = await env.read(name)
+            check(record.data == regmap.BY_NAME[name].reset and record.data != 0,
+                  f"{name} reads 0x{record.data:08X} before the start")
+        await program(env, {**self.durations, "IRQ_ENABLE": regmap.IRQ_RESTART})
+        await env.write("CTRL", regmap.CTRL_START)
+
+        restart = None
+        while restart is None:
+            await env.pins.cycles(3 * 20)
+            restart = log.first_change(0, DFE, AGC)
+            check(log.first_change(0, DFE, EXPORT) is None, "the noisy start-up exported")
+            check(env.run.model.window < 4000, "no restart after the DFE phase")
+        threshold = regmap.BY_NAME["MSE_THRESH_DATA"].reset
+        check(max(levels[restart - 1]) >= threshold,
+              f"restart with every MSE under {threshold} ({levels[restart - 1]})")
+        self.results["restart window"] = restart
+        self.results["MSE at the end of the DFE phase"] = levels[restart - 1]
+
+        restarts = (await env.read("RESTARTS")).data
+        check(restarts == 1, f"RESTARTS 0x{restarts:08X} after one restart")
+        pending = (await env.read("IRQ_STATUS")).data
+        check(pending & regmap.IRQ_RESTART, f"IRQ_STATUS 0x{pending:03X} without RESTART")
+        await wait_state(env, ECHO, limit=1000)
+        check(log.first_change(restart, AGC, ECHO) is not None,
+              "start-up did not run again from AGC")
+
+
 ONE_WINDOW_PHASES = {"DURATION_AGC": 1, "DURATION_ECHO": 1, "DURATION_FFE": 1,
                      "DURATION_NEXT": 1, "DURATION_DFE": 1}
 
 
 class ShortestStartup(LorTest):
-    """Every phase one window long and the export check off, then 300 windows of data."""
+    """Every phase one window long, too short for the export check, then 300 windows of
+    data."""
 
     def configure(self, env):
         env.make_source = lambda run: RandomSource(47 + run)
@@ -125,10 +184,15 @@ class ShortestStartup(LorTest):
         self.results["data from window"] = data
 
 
+# One-window phases but for a DFE phase as long as the shortest average, so that the
+# export check counts. Nine windows a round walk the restart through every round phase.
+CHECKED_PHASES = {**ONE_WINDOW_PHASES, "DURATION_DFE": 5, "MSE_CTRL": 0}
+
+
 class RestartInClearRound(LorTest):
-    """Adaptation phases of one window and a failed export check restart the start-up
-    every five windows, so each restart window falls inside the clear round of the
-    restart before it."""
+    """Short adaptation phases and a failed export check restart the start-up every
+    nine windows, so restart windows fall inside the clear round of the restart
+    before them."""
 
     def configure(self, env):
         env.make_source = lambda run: RandomSource(47 + run)
@@ -138,13 +202,13 @@ class RestartInClearRound(LorTest):
         await env.start_bench()
         # An MSE_SHIFT of 0 makes the MSE the last squared error, so the export check
         # fails from the first round on
-        await program(env, {**ONE_WINDOW_PHASES, "MSE_THRESH_DATA": 1, "MSE_CTRL": 0})
+        await program(env, {**CHECKED_PHASES, "MSE_THRESH_DATA": 1})
         await env.write("CTRL", regmap.CTRL_START)
-        await env.pins.cycles(3 * 300)
+        await env.pins.cycles(3 * 480)
 
         # The scoreboard checks every read against the model
         restarts = (await env.read("RESTARTS")).data
-        check(restarts >= 50, f"RESTARTS {restarts} after 300 windows of five-window rounds")
+        check(restarts >= 50, f"RESTARTS {restarts} after 480 windows of nine-window rounds")
         for block, number, tap in SAMPLE_TAPS:
             record = await env.read(regmap.coef_address(block, number, tap))
             check(not record.slverr, f"{block} {number} tap {tap}: PSLVERR on a valid tap")
@@ -152,8 +216,11 @@ class RestartInClearRound(LorTest):
 
 
 class Interrupts(LorTest):
-    """Raises every IRQ_STATUS source on random words, clears each by W1C, and sets
-    CLIP in the very cycle of its W1C."""
+    """Raises every slave-role IRQ_STATUS source on random words, clears each by W1C,
+    and sets CLIP in the very cycle of its W1C."""
+
+    dfe_duration = 64
+    mse_ctrl = 4
 
     def configure(self, env):
         env.make_source = lambda run: RandomSource(41 + run)
@@ -174,7 +241,8 @@ class Interrupts(LorTest):
         env = self.env
         await env.start_bench()
         await program(env, {"DURATION_AGC": 40, "DURATION_ECHO": 40, "DURATION_FFE": 40,
-                            "DURATION_NEXT": 40, "DURATION_DFE": 40, "MSE_CTRL": 4,
+                            "DURATION_NEXT": 40, "DURATION_DFE": self.dfe_duration,
+                            "MSE_CTRL": self.mse_ctrl,
                             "MSE_THRESH_DATA": 1, "IMPULSE": 200 << 16 | 4,
                             "IRQ_ENABLE": regmap.IRQ_BITS})
         env.run.announce_delay = 8
@@ -193,8 +261,11 @@ class Interrupts(LorTest):
         await program(env, {"DIAG_CTRL": regmap.DIAG_START | 1 << 4 | 2 << 8 | 50 << 16})
         seen = await self.collect(env, seen, 120)
         self.results["sources seen"] = f"0x{seen:03X}"
-        check(seen == regmap.IRQ_BITS, f"interrupt sources seen 0x{seen:03X}, expected all of "
-              f"0x{regmap.IRQ_BITS:03X}")
+        # LINE_BLOCK needs a crossing blocked at the edge of the line range in the master
+        # role, which these random words cannot give, so it is left to the crossing cases
+        raisable = regmap.IRQ_BITS & ~regmap.IRQ_LINE_BLOCK
+        check(seen == raisable, f"interrupt sources seen 0x{seen:03X}, expected all of "
+              f"0x{raisable:03X}")
 
         # A W1C of CLIP that completes in the slot-0 cycle of its event keeps the bit
         await env.write("ALARM_CTRL", 0)
@@ -214,6 +285,34 @@ class Interrupts(LorTest):
         self.results["state at the end"] = STATE_NAMES[env.scoreboard.last_out.seq_state]
 
 
+class RetrainInSwitchWindow(Interrupts):
+    """Interrupts with the shorter DFE phase and average, where the alarm retrains
+    while the switch window of every pair is still open."""
+
+    dfe_duration = 40
+    mse_ctrl = 3
+
+    async def body(self):
+        retrains = []
+
+        def hook(run, window, out):
+            if out.seq_state == ECHO and run.states.get(window - 1) == DATA:
+                retrains.append((window, list(run.model.switch_index)))
+
+        self.env.scoreboard.window_hooks.append(hook)
+        await super().body()
+
+        # Residual-mode errors of the switch window must stay unqualified in the echo state
+        check(retrains, "no retrain from data")
+        window, switch = retrains[0]
+        first_residual = window - 8
+        open_pairs = [p for p, start in enumerate(switch)
+                      if start is not None and first_residual < start + SWITCH_WINDOW]
+        check(open_pairs, f"retrain in window {window} after the switch windows {switch}")
+        self.results["retrain window"] = window
+        self.results["pairs retrained in their switch window"] = open_pairs
+
+
 COUNT_MAX = 0xFFFF
 DRIVE_PS = 100
 SAMPLE_PS = 700
@@ -221,14 +320,15 @@ RESET_CYCLES = 8
 # Two pairs sit on a rail and two one step inside it, which is no clip
 COUNTER_ADC = (1023, -1024, 1022, -1023)
 CLIPPING = (True, True, False, False)
-# Adaptation phases of one window each and a failed export check, so the start-up
-# restarts every twelve windows. The AGC phase of eight windows lets every restart
-# clear round land before the next restart window.
+# Short adaptation phases and a failed export check, so the start-up restarts every
+# sixteen windows. The AGC phase of eight windows lets every restart clear round land
+# before the next restart window.
 RESTART_AGC = 8
-RESTART_PERIOD = RESTART_AGC + 4
+RESTART_DFE = 5
+RESTART_PERIOD = RESTART_AGC + 3 + RESTART_DFE
 SHORT_PHASES = {"DURATION_AGC": RESTART_AGC, "DURATION_ECHO": 1, "DURATION_FFE": 1,
-                "DURATION_NEXT": 1, "DURATION_DFE": 1, "MSE_THRESH_DATA": 1,
-                "IMPULSE": 1 << 16 | 0x10}
+                "DURATION_NEXT": 1, "DURATION_DFE": RESTART_DFE, "MSE_CTRL": 0,
+                "MSE_THRESH_DATA": 1, "IMPULSE": 1 << 16 | 0x10}
 
 
 class FreeRun:
@@ -404,6 +504,11 @@ async def startup_restart(dut):
 
 
 @cocotb.test()
+async def noisy_startup_restart(dut):
+    await run_uvm_test(NoisyStartupRestart)
+
+
+@cocotb.test()
 async def shortest_startup(dut):
     await run_uvm_test(ShortestStartup)
 
@@ -416,3 +521,8 @@ async def restart_in_clear_round(dut):
 @cocotb.test()
 async def interrupts(dut):
     await run_uvm_test(Interrupts)
+
+
+@cocotb.test()
+async def retrain_in_switch_window(dut):
+    await run_uvm_test(RetrainInSwitchWindow)

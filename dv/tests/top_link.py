@@ -43,16 +43,17 @@ class LinkWatch:
         if not out.rx_valid:
             return
         settings = model.cfg.settings()
+        align = regmap.align_of(model.cfg.read(regmap.addr_of("ALIGN")))
         channel = run.source.channel
         for lane in range(4):
             pair = settings.pair_map[lane]
-            index = window - LAT_OUT - settings.skew[pair]
+            index = window - LAT_OUT - settings.skew[pair] + align[pair]
             start = model.switch_index[pair]
             if start is None or index < start + SWITCH_WINDOW:
                 continue
             if int(model.mode[index][pair]) != DATA_MODE:
                 continue
-            symbol = channel.cursor_symbol(index - FFE_MAIN_TAP, pair)
+            symbol = channel.cursor_symbol(index - FFE_MAIN_TAP, pair) - align[pair]
             level = int(channel.partner.levels[pair, symbol])
             decision = -out.rx_dec[lane] if settings.polarity[lane] else out.rx_dec[lane]
             soft = int(model.s[index][pair])

@@ -1,18 +1,16 @@
 """Master-role cases on the reduced channel: realignments across the symbol boundary."""
 
+import random
+
 import cocotb
 from lortb import ChannelSource, LorTest, regmap, run_uvm_test
-from top_common import STATE_NAMES, check, program, wait_state
+from top_common import FFE_MAIN_TAP, LAT_OUT, STATE_NAMES, check, program, wait_state
 from top_link import MIN_CORRECT, LinkWatch
 
-EXPORT, DATA = 6, 7
+AGC, ECHO, EXPORT, DATA = 1, 2, 6, 7
 # LOOP_START.TED at reset
 LOOP_STATE = 3
 CODES = 1024
-# Past the boundary by this many codes, beyond the hysteresis of 16 plus the deadband
-CROSS_MARGIN = 48
-# Largest far-end phase step, a fifth of a symbol, so the decisions keep the loop on track
-STEP_UI = 0.2
 # Windows after a realignment in which its outputs and second reads are still due
 REALIGN_SPAN = 48
 # The bubble or second read of a realignment held in window C leaves by window C + 19
@@ -29,12 +27,39 @@ GROUPS = ("GROUP_EC_HEAD", "GROUP_EC_TAIL", "GROUP_NEXT", "GROUP_FFE", "GROUP_DF
 # A start state that is never reached stops a group's updates. FREEZE would also stop crossings.
 START_NEVER = 15 << 24
 START_FIELD = 15 << 24
-REDUCED_HEAD_TAPS = 8
-# Reduced window: 4 x 32 echo, 12 x 12 NEXT, 4 x 16 FFE and 4 x 24 DFE taps
-TOTAL_TAPS = 128 + 144 + 64 + 96
-# Every canceller tap with a neighbour ahead, less the converted first tail tap of each echo
-SHIFTED_TAPS = 4 * (32 - 1 - 1) + 12 * (12 - 1)
 STATUS_PHASE_ACQUIRED = 1 << 7
+# TED_CTRL.DEADBAND at reset
+DEADBAND = TED_RESET >> 16 & 7
+PHASE = regmap.addr_of("PHASE")
+STATUS = regmap.addr_of("STATUS")
+
+# Settings with which the reduced 1 m channel gives a working link in the master role,
+# data from about window 22,600. The loop runs from the start of the FFE phase, because
+# the hold would wait for a reference pair that trains only at the right phase.
+# The cancellers track faster, since every code step moves the sampled echo.
+FAST_LINK = {"DURATION_AGC": 1024, "DURATION_ECHO": 4000, "DURATION_FFE": 8000,
+             "DURATION_NEXT": 3000, "DURATION_DFE": 6000,
+             "GROUP_EC_HEAD": 0x0200_0305, "GROUP_EC_TAIL": 0x0200_0507,
+             "GROUP_NEXT": 0x0400_0507, "GROUP_FFE": 0x0300_0907,
+             "TED_HOLD": 0}
+# At the reset target of 8 the first precursor barely changes with the phase on 1 m,
+# so the detector hardly sees a far-end step. A target of 32 and a proportional shift
+# of 1 let the loop follow it.
+FAST_TED_CTRL = FAST_TED & ~0xFF | 32
+FAST_LOOP_GAIN = regmap.BY_ADDR[regmap.addr_of("LOOP_GAIN")].reset & ~(0x1F << 16) | 1 << 16
+# A far-end delay that leaves the data-mode code just below the boundary, at about 1004
+# one symbol back
+FAR_BELOW = 0.40
+
+
+def single_realignment(new, forward):
+    """Window of the one realignment a poll found, which must go the asked way in data."""
+    check(len(new) == 1, f"realignments {new} between two polls, expected one")
+    window, was_forward, state = new[0]
+    check(was_forward == forward, f"window {window}: realignment forward={was_forward}, "
+          f"expected forward={forward}")
+    check(state == DATA, f"realignment in window {window} in state {state}, expected data")
+    return window
 
 
 class MasterWatch:
@@ -45,6 +70,9 @@ class MasterWatch:
         self.states = {}
         self.maps = {}
         self.skews = {}
+        self.aligns = {}
+        self.offsets = {}
+        self.blocks = {}
         self.events = []
         self.reads = []
         env.scoreboard.window_hooks.append(self.hook)
@@ -55,13 +83,19 @@ class MasterWatch:
         self.states[window] = out.seq_state
         self.maps[window] = tuple(settings.pair_map)
         self.skews[window] = tuple(settings.skew)
+        self.aligns[window] = regmap.align_of(run.model.cfg.read(regmap.addr_of("ALIGN")))
+        status = run.status_history.get(window, {})
+        offset = status.get(PHASE, 0) >> 16 & 7
+        self.offsets[window] = offset - 8 if offset & 4 else offset
+        self.blocks[window] = bool(status.get(STATUS, 0) & regmap.STATUS_LINE_BLOCK)
         if out.realign is not None:
-            self.events.append((window, bool(out.realign.forward), bool(out.realign.restore),
-                                out.seq_state))
+            self.events.append((window, bool(out.realign.forward), out.seq_state))
         if out.rx_valid:
-            self.reads.append((window, 0, list(out.rx_erasure), list(out.rx_soft)))
+            self.reads.append((window, 0, list(out.rx_erasure), list(out.rx_soft),
+                               list(out.rx_dec)))
         if out.rx_second_valid:
-            self.reads.append((window, 1, list(out.rx_second_erasure), list(out.rx_second_soft)))
+            self.reads.append((window, 1, list(out.rx_second_erasure),
+                               list(out.rx_second_soft), list(out.rx_second_dec)))
 
     def code_span(self, first, last):
         return [self.codes[window] for window in range(first, last) if window in self.codes]
@@ -96,32 +130,27 @@ class MasterTest(LorTest):
     def window(self):
         return self.env.run.model.window
 
-    async def cross(self, forward, limit=8000):
-        """Moves the partner's phase in steps until the loop crosses the boundary.
 
-        The partner's symbols arrive later for a forward crossing, so the code
-        climbs to 1023 and wraps, and earlier for a backward one.
-        """
-        env = self.env
-        channel = env.run.source.channel
-        count = len(self.watch.events)
-        start = self.window
-        while len(self.watch.events) == count:
-            check(self.window - start < limit, f"no {'forward' if forward else 'backward'} "
-                  f"crossing within {limit} windows, codes {self.watch.code_span(self.window - 8, self.window)}")
-            code = self.watch.codes[self.window - 1]
-            needed = (CODES - code if forward else code + 1) + CROSS_MARGIN
-            step = min(needed / CODES, STEP_UI)
-            channel.far_step(channel.next_word + 8, step if forward else -step)
-            target = self.window + int(step * CODES) * 2 + 200
-            while self.window < target and len(self.watch.events) == count:
-                await env.pins.cycles(3 * 20)
-        new = self.watch.events[count:]
-        check(len(new) == 1, f"realignments {new} between two polls, expected one")
-        window, was_forward, restore, state = new[0]
-        check(was_forward == forward, f"window {window}: realignment forward={was_forward}, "
-              f"expected forward={forward}")
-        return window, restore, state
+    def check_latency(self, last, count=200):
+        """Index n leaves in window n + 12 + d_p - a_p, one read per window."""
+        tail = [read for read in self.watch.reads if last - count <= read[0] < last]
+        check(len(tail) == count and all(read[1] == 0 for read in tail),
+              "the outputs did not return to one read per window")
+        soft = self.env.run.model.soft
+        for window, _, _, values, _ in tail:
+            pair_map, skew = self.watch.maps[window - 1], self.watch.skews[window - 1]
+            align = self.watch.aligns[window - 1]
+            for lane in range(4):
+                pair = pair_map[lane]
+                index = window - LAT_OUT - skew[pair] + align[pair]
+                expected = int(soft[index][pair])
+                check(values[lane] == expected, f"window {window} lane {lane}: soft {values[lane]}, "
+                      f"index {index} of pair {pair} holds {expected}")
+
+    async def line_offset(self):
+        """PHASE.LINE_OFFSET read through the APB (the scoreboard checks the whole word)."""
+        value = (await self.env.read("PHASE")).data >> 16 & 7
+        return value - 8 if value & 4 else value
 
     async def settle(self, windows=REALIGN_SPAN + 16):
         await self.run_until(self.env, self.window + windows)
@@ -133,7 +162,7 @@ class MasterTest(LorTest):
         read with the map held in its own window.
         """
         counts = [0] * 4
-        for window, slot, erasure, _ in self.watch.reads:
+        for window, slot, erasure, _, _ in self.watch.reads:
             if not first <= window < last:
                 continue
             pair_map = self.watch.maps[window - 1 + slot]
@@ -164,109 +193,298 @@ class MasterTest(LorTest):
               f"{erasures}, expected {backward} each")
 
 
-class CrossBothWays(MasterTest):
-    """A forward crossing, then a backward one, both in data mode."""
+async def read_taps(env, taps):
+    return {tap: (await env.read(regmap.coef_address(*tap))).data for tap in taps}
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+class StuckReference:
+    """The reduced channel on every pair, except that the reference pair's ADC word
+    can be held at a level set by the test. The transmit words are kept by index."""
+
+    def __init__(self, source, pair=0):
+        self.source = source
+        self.channel = source.channel
+        self.pair = pair
+        self.level = None
+        self.sent = {}
+        self.name = f"{source.name}, pair {pair} held"
+
+    def our_tx(self, index, tx_mode):
+        words = self.source.our_tx(index, tx_mode)
+        self.sent[index] = list(words)
+        return words
+
+    def adc(self, index, pga_codes, phase_code):
+        words = list(self.source.adc(index, pga_codes, phase_code))
+        if self.level is not None:
+            words[self.pair] = self.level
+        return words
+
+    def announce(self, taps, skew, earliest):
+        return self.source.announce(taps, skew, earliest)
+
+    def deskew(self):
+        return self.source.deskew()
+
+
+# With GAIN_INIT 256, no canceller or BLW estimate and the FFE on its main tap alone,
+# a held ADC word c reaches the slicer as 8c. In data mode the detector then reads a
+# constant: 0 at 200, +156,672 at 400 and -56,832 at 300. At TED_KP 0 the last two move
+# phi faster than the follower's one code per window, so the follower walks at exactly
+# that rate, forward or backward. The reference pair is still sliced in training for
+# about 30 windows after the announcement, where only 64 leaves the detector at 0.
+TRAINING_NEUTRAL = 64
+NEUTRAL = 200
+ECHO_FORWARD = -100
+FORWARD = 400
+BACKWARD = 300
+NEVER_GROUPS = {name: regmap.BY_ADDR[regmap.addr_of(name)].reset & ~START_FIELD | START_NEVER
+                for name in GROUPS}
+HELD_STARTUP = {"DURATION_AGC": 64, "DURATION_ECHO": 64, "DURATION_FFE": 64,
+                "DURATION_NEXT": 64, "DURATION_DFE": 64, "GAIN_INIT": 256,
+                "LOOP_START": 15 | 15 << 8 | DATA << 16, "TED_ACQUIRE": 0, **NEVER_GROUPS}
+HELD_TED = TED_RESET & ~0xFFFF | 1 << 8
+HELD_LOOP_GAIN = regmap.BY_ADDR[regmap.addr_of("LOOP_GAIN")].reset & ~(0x1F << 16)
+# No crossing in windows T_a + 1 to T_a + 64
+DATA_SETTLE = 64
+# The detector reads index T - 9, decided on word T - 13, and the reference pair slices
+# data from index T_a + 21
+DATA_LEVEL_DELAY = 24
+# Crossings in the same direction are a whole symbol apart at one code per window
+SYMBOL_WALK = CODES + 64
+HEAD_TAPS = 8
+EST_W = 27
+TAIL_SHIFT = 2
+NEXT_SHIFT = 2
+LINE_AHEAD = 2
+FFE_INPUT_MAX = (1 << 12) - 1
+
+
+class HeldTest(MasterTest):
+    """Data mode on the reduced channel with the reference pair's word held, so that
+    the test sets the direction in which the follower walks."""
+
+    startup = HELD_STARTUP
+    ted = HELD_TED
+    pair_delay = None
+
+    def configure(self, env):
+        def make_source(run):
+            plain = ChannelSource(self.length, self.seed, True, master=True,
+                                  pair_delay=self.pair_delay)
+            self.source = StuckReference(plain)
+            self.source.level = TRAINING_NEUTRAL
+            return self.source
+        env.make_source = make_source
+
+    async def bring_up(self, env, registers=None, state=DATA):
+        reached = await super().bring_up(env, {"LOOP_GAIN": HELD_LOOP_GAIN, **(registers or {})},
+                                         state)
+        await self.to_data_level(reached)
+        await self.run_until(env, reached + DATA_SETTLE + 2)
+        return reached
+
+    async def to_data_level(self, data):
+        """Changes the held word once the detector has left training on the reference pair.
+
+        A late change only lets the data-mode detector push the code a few steps
+        forward, while an early one would push phi back past the boundary.
+        """
+        await self.env.pins.until_window(data + DATA_LEVEL_DELAY)
+        self.source.level = NEUTRAL
+
+    async def drive(self, level, forward, limit=SYMBOL_WALK + 200):
+        """Holds the reference word at `level` until one realignment, then at NEUTRAL."""
+        count = len(self.watch.events)
+        start = self.window
+        self.source.level = level
+        while len(self.watch.events) == count:
+            check(self.window - start < limit, f"no {'forward' if forward else 'backward'} "
+                  f"crossing within {limit} windows, codes "
+                  f"{self.watch.code_span(self.window - 8, self.window)}")
+            await self.env.pins.cycles(3 * 4)
+        self.source.level = NEUTRAL
+        new = self.watch.events[count:]
+        return single_realignment(new, forward)
+
+    def check_placeholders(self, first, last):
+        """An erased lane carries soft value 0 and decision 0."""
+        erased = 0
+        for window, slot, erasure, soft, decision in self.watch.reads:
+            if not first <= window < last:
+                continue
+            for lane in range(4):
+                if erasure[lane]:
+                    erased += 1
+                    check(soft[lane] == 0 and decision[lane] == 0,
+                          f"window {window} slot {slot} lane {lane}: placeholder with soft "
+                          f"{soft[lane]} and decision {decision[lane]}")
+        return erased
+
+
+class CrossBothWays(HeldTest):
+    """A backward crossing in data and the forward crossing straight back."""
 
     async def body(self):
         env = self.env
-        data = await self.bring_up(env)
-        await self.run_until(env, data + 200)
+        await self.bring_up(env)
         first = self.window
-        forward, restore_forward, state_forward = await self.cross(True)
-        await self.settle()
-        backward, restore_backward, state_backward = await self.cross(False)
-        await self.settle()
+        offsets = [await self.line_offset()]
+        for level, forward in ((BACKWARD, False), (FORWARD, True)):
+            await self.drive(level, forward)
+            await self.settle()
+            offsets.append(await self.line_offset())
         last = self.window - 1
         self.results["realignments"] = self.watch.events
-        check(state_forward == DATA and state_backward == DATA,
-              f"realignments in states {state_forward} and {state_backward}, expected data")
-        check(not restore_forward, f"window {forward}: the first crossing restores")
-        check(restore_backward, f"window {backward}: the crossing straight back does not restore")
+        self.results["line offsets"] = offsets
+        check(offsets == [0, -1, 0], f"line offsets {offsets}, expected 0, -1 and 0")
         self.check_output_counts(first, last)
+        erased = self.check_placeholders(first, last)
+        check(erased == 4, f"{erased} erased lanes, expected one placeholder on each lane")
         check(env.scoreboard.second_reads >= 1, "no second read was compared")
 
 
-class TwoBackward(MasterTest):
-    """Two backward crossings in a row, each losing one partner symbol."""
+class TwoBackward(HeldTest):
+    """Random echo and NEXT taps on pairs 1 and 2, two backward crossings and one straight
+    back. In every window the model's estimates must equal the convolution of the taps
+    read back with our transmit words at the line offset of that window."""
+
+    seed = 2
+    echo_pairs = (1, 2)
+    next_cancellers = (3, 4, 5)
 
     async def body(self):
         env = self.env
-        data = await self.bring_up(env)
-        await self.run_until(env, data + 200)
-        first = self.window
-        one, _, state_one = await self.cross(False)
-        await self.settle()
-        two, restore_two, state_two = await self.cross(False, limit=12000)
-        await self.settle()
+        # A longer AGC phase brings pairs 1 and 2 off the ADC rails, so that their FFE
+        # input, and with it the estimates, mostly shows at the PCS outputs
+        await self.bring_up(env, {"DURATION_AGC": 512})
+        rng = random.Random(self.seed)
+        taps = [("echo", pair, tap) for pair in self.echo_pairs for tap in range(32)]
+        taps += [("next", number, tap) for number in self.next_cancellers for tap in range(12)]
+        written = {}
+        for block, number, tap in taps:
+            # Stated values of a few hundred keep the estimates within about 100 ADC LSB
+            stated = 1 << (11 if block == "echo" and tap < HEAD_TAPS else 9)
+            value = rng.randrange(-stated, stated) << 8 | rng.randrange(256)
+            written[block, number, tap] = value
+            await env.write(regmap.coef_address(block, number, tap), value & 0xFFFF_FFFF)
+        before = {key: signed(value, 32) for key, value in (await read_taps(env, taps)).items()}
+        check(before == written, "the taps read back differ from those written")
+
+        estimates = {}
+        inputs = {}
+
+        def keep(run, window, out):
+            estimates[window] = (run.model.ec[window].tolist(), run.model.nx[window].tolist())
+            inputs[window] = [int(run.model.xf[window - 5][pair]) for pair in self.echo_pairs]
+        env.scoreboard.window_hooks.append(keep)
+        first = self.window + 1
+        offsets = [await self.line_offset()]
+        for level, forward in ((BACKWARD, False), (BACKWARD, False), (FORWARD, True)):
+            await self.drive(level, forward)
+            await self.settle()
+            offsets.append(await self.line_offset())
         last = self.window - 1
-        self.results["realignments"] = self.watch.events
-        check(state_one == DATA and state_two == DATA,
-              f"realignments in windows {one} and {two} in states {state_one} and {state_two}, "
-              "expected data")
-        check(not restore_two, f"window {two}: a second crossing in the same direction restores")
-        events = self.events_between(first, last)
-        check(len(events) >= 2 and all(not event[1] for event in events),
-              f"realignments {events}, expected backward ones only")
+        after = {key: signed(value, 32) for key, value in (await read_taps(env, taps)).items()}
+        self.results["line offsets"] = offsets
+        check(offsets == [0, -1, -2, -1], f"line offsets {offsets} over two backward "
+              f"crossings and one forward, expected 0, -1, -2 and -1")
+        changed = [key for key in before if after[key] != before[key]]
+        check(not changed, f"{len(changed)} canceller taps changed, first {changed[:4]}")
         self.check_output_counts(first, last)
 
+        # Every estimate of every window from the first crossing to the end
+        checked = 0
+        for window in range(first, last):
+            offset = self.watch.offsets[window]
+            echo, near = estimates[window]
+            expected_echo, expected_near = self.expected_estimates(window, offset, after)
+            check(echo == expected_echo, f"window {window} at line offset {offset}: echo "
+                  f"estimates {echo}, the taps give {expected_echo}")
+            check(near == expected_near, f"window {window} at line offset {offset}: NEXT "
+                  f"estimates {near}, the taps give {expected_near}")
+            checked += 1
+        self.results["windows of estimates checked"] = checked
 
-class FrozenRoundTrip(MasterTest):
-    """With adaptation stopped a crossing moves every canceller by one tap, and the
-    crossing straight back returns every coefficient exactly."""
+        # The scoreboard sees a design estimate through the pair's output only while its
+        # FFE input is off the rails
+        clear = sum(abs(value) < FFE_INPUT_MAX for window in range(first, last)
+                    for value in inputs[window]) / (len(self.echo_pairs) * (last - first))
+        self.results["share of FFE inputs of pairs 1 and 2 off the rails"] = round(clear, 3)
+        check(clear >= 0.5, f"only {clear:.3f} of the FFE inputs of pairs 1 and 2 are off the rails")
 
-    async def read_all(self, env):
-        values = {}
-        for block, number, tap, addr in regmap.coef_taps(True):
-            values[block, number, tap] = (await env.read(addr)).data
-        return values
+    def expected_estimates(self, window, offset, taps):
+        sent = self.source.sent
+
+        def word(pair, age):
+            index = window - LINE_AHEAD - offset - age
+            return sent[index][pair] if index >= 0 else 0
+
+        def clamp(value):
+            return max(-(1 << (EST_W - 1)), min((1 << (EST_W - 1)) - 1, value))
+
+        echo = []
+        for pair in range(4):
+            head = tail = 0
+            for tap in range(32):
+                stated = taps.get(("echo", pair, tap), 0) >> 8
+                if tap < HEAD_TAPS:
+                    head += stated * word(pair, tap)
+                else:
+                    tail += stated * word(pair, tap)
+            echo.append(clamp(head + (tail << TAIL_SHIFT)))
+        near = []
+        for number in range(12):
+            victim, order = divmod(number, 3)
+            aggressor = [pair for pair in range(4) if pair != victim][order]
+            total = sum((taps.get(("next", number, tap), 0) >> 8) * word(aggressor, tap)
+                        for tap in range(12))
+            near.append(clamp(total << NEXT_SHIFT))
+        return echo, near
+
+
+class FrozenRoundTrip(HeldTest):
+    """Taps written into every block of pair 3 with every group stopped. No tap moves at
+    a crossing, so each reads the same after a backward crossing and after the crossing
+    straight back."""
 
     async def body(self):
         env = self.env
-        data = await self.bring_up(env)
-        await self.run_until(env, data + 200)
-        for name in GROUPS:
-            reset = regmap.BY_ADDR[regmap.addr_of(name)].reset
-            await env.write(name, reset & ~START_FIELD | START_NEVER)
-        await self.settle(16)
-        before = await self.read_all(env)
-
-        await self.cross(True)
-        await self.settle()
-        moved = await self.read_all(env)
-        shifted = 0
-        for (block, number, tap), value in before.items():
-            if block not in ("echo", "next") or (block, number, tap + 1) not in moved:
-                continue
-            # Taps that stay inside one bank keep the register of their neighbour
-            if block == "echo" and tap + 1 == REDUCED_HEAD_TAPS:
-                continue
-            check(moved[block, number, tap + 1] == value, f"{block} {number} tap {tap + 1} reads "
-                  f"0x{moved[block, number, tap + 1]:08X} after a forward crossing, tap {tap} "
-                  f"was 0x{value:08X}")
-            shifted += 1
-        for key in before:
-            if key[0] in ("ffe", "dfe"):
-                check(moved[key] == before[key], f"{key} changed with adaptation stopped")
-
-        _, restore, _ = await self.cross(False)
-        await self.settle()
-        after = await self.read_all(env)
-        check(restore, "the crossing straight back does not restore")
-        changed = [key for key in before if after[key] != before[key]]
-        self.results["taps checked"] = (len(before), shifted)
-        check(len(before) == len(regmap.coef_taps(True)) == TOTAL_TAPS,
-              f"{len(before)} coefficients read, expected {TOTAL_TAPS}")
-        check(shifted == SHIFTED_TAPS, f"{shifted} canceller taps compared after the forward "
-              f"crossing, expected {SHIFTED_TAPS}")
-        check(not changed, f"{len(changed)} coefficients differ after the round trip, first "
-              f"{changed[:4]}")
+        await self.bring_up(env)
+        rng = random.Random(3)
+        taps = [("echo", 3, tap) for tap in range(32)] + [("next", 9, tap) for tap in range(12)]
+        taps += [("ffe", 3, tap) for tap in range(16) if tap != FFE_MAIN_TAP]
+        taps += [("dfe", 3, tap) for tap in range(1, 25)]
+        for block, number, tap in taps:
+            await env.write(regmap.coef_address(block, number, tap),
+                            rng.randrange(-(1 << 17), 1 << 17) & 0xFFFF_FFFF)
+        before = await read_taps(env, taps)
+        start = await self.line_offset()
+        results = []
+        for level, forward in ((BACKWARD, False), (FORWARD, True)):
+            await self.drive(level, forward)
+            await self.settle()
+            values = await read_taps(env, taps)
+            results.append((await self.line_offset(),
+                            [key for key in before if values[key] != before[key]]))
+        self.results["line offsets"] = (start, results[0][0], results[1][0])
+        check((start, results[0][0], results[1][0]) == (0, -1, 0),
+              f"line offset {start}, then {results[0][0]} and {results[1][0]}")
+        for name, (_, changed) in zip(("backward", "forward"), results):
+            check(not changed, f"{len(changed)} taps changed after the {name} crossing, "
+                  f"first {changed[:4]}")
 
 
-class SkewedSwap(MasterTest):
-    """One pair leads the others by 12 symbols, the pair map changes at the data switch
+class SkewedSwap(HeldTest):
+    """Pair 2 leads the others by 12 symbols, the pair map changes at the data switch
     and again while a backward realignment is on its way out."""
 
-    options = {"pair_delay": (12.0, 12.0, 0.0, 12.0)}
+    pair_delay = (12.0, 12.0, 0.0, 12.0)
     swaps = (0x1B, 0x4E)
 
     async def body(self):
@@ -275,29 +493,31 @@ class SkewedSwap(MasterTest):
         self.watch = MasterWatch(env)
         depths = env.run.source.deskew()
         self.results["SKEW depths"] = depths
-        check(max(depths) == 12 and sorted(depths)[:3] == [0, 0, 0],
-              f"deskew depths {depths}, expected 12 on one pair and 0 on the others")
+        check(depths == [0, 0, 12, 0], f"deskew depths {depths}, expected 12 on pair 2 only")
         await program(env, {**self.startup, "TED_CTRL": self.ted, "TED_HOLD": TED_HOLD,
+                            "LOOP_GAIN": HELD_LOOP_GAIN,
                             "SKEW": sum(depth << (4 * p) for p, depth in enumerate(depths))})
         await env.write("CTRL", regmap.CTRL_START | regmap.CTRL_ROLE_MASTER)
-        export = await wait_state(env, EXPORT, limit=100_000)
+        export = await wait_state(env, EXPORT, limit=10_000)
         await env.write("PAIR_MAP", self.swaps[0])
         data = await wait_state(env, DATA, limit=1000)
         self.results["data from window"] = (export, data)
-        await self.run_until(env, data + 200)
+        await self.to_data_level(data)
+        await self.run_until(env, data + DATA_SETTLE + 2)
 
         first = self.window
-        crossing, _, _ = await self.cross(False)
+        crossing = await self.drive(BACKWARD, False)
         await self.run_until(env, crossing + 18)
         await env.write("PAIR_MAP", self.swaps[1])
         await self.settle(REALIGN_SPAN + 16 + max(depths))
         last = self.window - 1
         self.check_output_counts(first, last)
+        self.check_placeholders(first, last)
 
-        # Every pair's placeholder leaves as many symbols after an unskewed pair's as its depth
+        # Every pair's placeholder leaves as many reads after an unskewed pair's as its depth
         erased = {}
         reads = [read for read in self.watch.reads if first <= read[0] < last]
-        for number, (window, slot, erasure, _) in enumerate(reads):
+        for number, (window, slot, erasure, _, _) in enumerate(reads):
             pair_map = self.watch.maps[window - 1 + slot]
             for lane in range(4):
                 if erasure[lane]:
@@ -307,7 +527,247 @@ class SkewedSwap(MasterTest):
         base = min(erased.values())
         for pair, number in erased.items():
             check(number - base == depths[pair], f"pair {pair}: placeholder in read {number}, "
-                  f"{number - base} symbols after the first, depth {depths[pair]}")
+                  f"{number - base} reads after the first, depth {depths[pair]}")
+
+
+class PathLength(HeldTest):
+    """A backward then a forward realignment leave every pair's output latency as it was
+    (design review DR-8)."""
+
+    async def body(self):
+        env = self.env
+        await self.bring_up(env)
+        first = self.window
+        await self.drive(BACKWARD, False)
+        await self.settle()
+        await self.drive(FORWARD, True)
+        await self.settle(REALIGN_SPAN + 16 + 200)
+        check(await self.line_offset() == 0, "the line offset did not return")
+        last = self.window - 1
+        self.check_output_counts(first, last)
+        self.check_latency(last)
+
+
+class BlockedEdge(HeldTest):
+    """Backward crossings to the edge of the line-offset range, where the next one is
+    blocked. In data the block only holds, and after an MSE-alarm retrain into the echo
+    state the same block restarts the start-up and the line walks back to nominal."""
+
+    async def body(self):
+        env = self.env
+        await self.bring_up(env, {"IRQ_ENABLE": regmap.IRQ_LINE_BLOCK | regmap.IRQ_RESTART})
+        self.source.level = BACKWARD
+        start = self.window
+        while not any(self.watch.blocks.get(window) for window in range(start, self.window)):
+            check(self.window - start < 2 * SYMBOL_WALK + 400,
+                  f"no block within {2 * SYMBOL_WALK + 400} windows, realignments "
+                  f"{self.watch.events}")
+            await self.run_until(env, self.window + 16)
+        blocked = min(window for window in range(start, self.window) if self.watch.blocks[window])
+        await self.run_until(env, blocked + 32)
+        crossings = [event for event in self.watch.events if event[0] >= start]
+        self.results["realignments"] = crossings
+        self.results["first window with LINE_BLOCK"] = blocked
+        check([event[1:] for event in crossings] == [(False, DATA)] * 2,
+              f"realignments {crossings}, expected two backward ones in data")
+
+        # In data the block holds the follower at the boundary
+        status = (await env.read("STATUS")).data
+        check(status & regmap.STATUS_LINE_BLOCK, f"STATUS {status:#x} without LINE_BLOCK")
+        check(await self.line_offset() == -2, "PHASE.LINE_OFFSET is not -2 at the block")
+        pending = (await env.read("IRQ_STATUS")).data
+        check(pending & regmap.IRQ_LINE_BLOCK, f"IRQ_STATUS {pending:#x} without LINE_BLOCK")
+        check(not pending & regmap.IRQ_RESTART, f"IRQ_STATUS {pending:#x}: a restart in data")
+        check((await env.read("RESTARTS")).data == 0, "RESTARTS counted in data")
+        await env.write("IRQ_STATUS", regmap.IRQ_LINE_BLOCK)
+
+        # A retrain into echo, where the block restarts the start-up
+        await env.write("LOOP_START", HELD_STARTUP["LOOP_START"] & ~(0xF << 16) | ECHO << 16)
+        # The alarm is armed once the MSE average is trusted, 2^(MSE_SHIFT + 2) windows into data
+        await env.write("MSE_CTRL", 2)
+        await env.write("ALARM_THRESH", 0)
+        await env.write("ALARM_CTRL", 1 << 31 | ECHO << 16 | 1)
+        retrain = self.window
+        while not any(self.watch.states.get(window) == AGC for window in range(retrain, self.window)):
+            check(self.window - retrain < 2000, "no restart within 2,000 windows of the alarm")
+            await self.run_until(env, self.window + 8)
+        restart = min(window for window in range(retrain, self.window)
+                      if self.watch.states[window] == AGC)
+        await self.run_until(env, restart + 16)
+        walk = [self.watch.offsets[window] for window in range(restart, restart + 12)]
+        self.results["restart window"] = restart
+        self.results["line offsets from the restart window"] = walk
+        check(self.watch.blocks[restart], f"LINE_BLOCK not held in restart window {restart}")
+        check(self.watch.states[restart - 1] == ECHO, f"state {self.watch.states[restart - 1]} "
+              f"before the restart, expected echo")
+        # f is 0 from window T_r + 1, and the lines follow it four windows later
+        check(walk == [-2] * 5 + [-1, 0] + [0] * 5, f"line offsets {walk} from the restart window")
+        restarts = (await env.read("RESTARTS")).data
+        check(restarts == 1 << 16 | 1, f"RESTARTS {restarts:#x}, expected one start-up "
+              f"restart and one retrain")
+        # The block never lapsed between data and the restart, so LINE_BLOCK did not fire again
+        check(all(self.watch.blocks[window] for window in range(blocked, restart + 1)),
+              f"LINE_BLOCK lapsed between windows {blocked} and {restart}")
+        pending = (await env.read("IRQ_STATUS")).data
+        check(pending & regmap.IRQ_RESTART and not pending & regmap.IRQ_LINE_BLOCK,
+              f"IRQ_STATUS {pending:#x}, expected RESTART without a second LINE_BLOCK")
+        check(await self.line_offset() == 0, "PHASE.LINE_OFFSET did not return to 0")
+
+
+class BlockedStartup(HeldTest):
+    """Forward crossings in the echo state up to a line offset of +2, where the next one
+    is blocked and restarts the start-up, and the line walks back to nominal."""
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        self.watch = MasterWatch(env)
+        # In the echo state the slicer passes its input as the error, so a negative word
+        # gives a positive detector and the follower walks forward from the first window
+        self.source.level = ECHO_FORWARD
+        await program(env, {**self.startup, "DURATION_ECHO": 3 * SYMBOL_WALK + 400,
+                            "LOOP_START": self.startup["LOOP_START"] & ~(0xF << 16) | ECHO << 16,
+                            "TED_CTRL": self.ted, "TED_HOLD": TED_HOLD,
+                            "LOOP_GAIN": HELD_LOOP_GAIN,
+                            "IRQ_ENABLE": regmap.IRQ_LINE_BLOCK | regmap.IRQ_RESTART})
+        await env.write("CTRL", regmap.CTRL_START | regmap.CTRL_ROLE_MASTER)
+        echo = await wait_state(env, ECHO, limit=1000)
+        restart = None
+        while restart is None:
+            check(self.window - echo < 3 * SYMBOL_WALK + 200,
+                  f"no restart within {3 * SYMBOL_WALK + 200} windows of the echo state, "
+                  f"realignments {self.watch.events}")
+            await self.run_until(env, self.window + 16)
+            later = [window for window in range(echo + 1, self.window)
+                     if self.watch.states[window] == AGC]
+            restart = later[0] if later else None
+        await self.run_until(env, restart + 16)
+
+        crossings = self.watch.events
+        walk = [self.watch.offsets[window] for window in range(restart, restart + 12)]
+        self.results["realignments"] = crossings
+        self.results["restart window"] = restart
+        self.results["line offsets from the restart window"] = walk
+        check([event[1:] for event in crossings] == [(True, ECHO)] * 2,
+              f"realignments {crossings}, expected two forward ones in the echo state")
+        check(self.watch.offsets[restart - 1] == 2, "line offset before the restart is not +2")
+        # b[T] is held as STATUS.LINE_BLOCK in window T + 1, the restart window
+        blocks = [window for window in range(echo, restart + 1) if self.watch.blocks[window]]
+        check(blocks == [restart], f"LINE_BLOCK held in windows {blocks}, expected only in "
+              f"restart window {restart}")
+        check(walk == [2] * 5 + [1, 0] + [0] * 5, f"line offsets {walk} from the restart window")
+        restarts = (await env.read("RESTARTS")).data
+        check(restarts == 1, f"RESTARTS {restarts:#x}, expected one start-up restart")
+        pending = (await env.read("IRQ_STATUS")).data
+        check(pending & regmap.IRQ_LINE_BLOCK and pending & regmap.IRQ_RESTART,
+              f"IRQ_STATUS {pending:#x}, expected LINE_BLOCK and RESTART")
+        check(await self.line_offset() == 0, "PHASE.LINE_OFFSET did not return to 0")
+
+
+# Working link: the reduced 1 m channel trained in the master role, which holds data
+# mode through a crossing when the far end moves by one code every RAMP_PACE windows
+RAMP_CODES = 8
+RAMP_PACE = 32
+RAMP_LIMIT = 24
+
+
+class CrossingLink(MasterTest):
+    """Data mode on the working link, the code a few steps from the boundary."""
+
+    startup = FAST_LINK
+    ted = FAST_TED_CTRL
+    far_delay = FAR_BELOW
+    settle_data = 500
+
+    def configure(self, env):
+        delay = (self.far_delay,) * 4
+        env.make_source = lambda run: ChannelSource(self.length, self.seed, True, master=True,
+                                                    pair_delay=delay)
+
+    async def bring_up(self, env, registers=None, state=DATA):
+        reached = await super().bring_up(env, {"LOOP_GAIN": FAST_LOOP_GAIN, **(registers or {})},
+                                         state)
+        await self.run_until(env, reached + self.settle_data)
+        return reached
+
+    async def cross(self, forward):
+        """Ramps the partner's phase until the loop crosses the boundary.
+
+        The partner's symbols arrive later for a forward crossing, so the code
+        climbs to 1023 and wraps, and earlier for a backward one.
+        """
+        channel = self.env.run.source.channel
+        count = len(self.watch.events)
+        sign = 1 if forward else -1
+        for _ in range(RAMP_LIMIT):
+            first = channel.next_word + 8
+            channel.far_ramp(first, first + RAMP_CODES * RAMP_PACE - 1, sign * RAMP_CODES / CODES)
+            target = self.window + RAMP_CODES * RAMP_PACE
+            while self.window < target and len(self.watch.events) == count:
+                await self.env.pins.cycles(3 * 20)
+            if len(self.watch.events) > count:
+                break
+        new = self.watch.events[count:]
+        check(new, f"no {'forward' if forward else 'backward'} crossing after a ramp of "
+              f"{RAMP_LIMIT * RAMP_CODES} codes, codes {self.watch.code_span(self.window - 8, self.window)}")
+        return single_realignment(new, forward)
+
+
+class CrossBothWaysLink(CrossingLink):
+    """A forward and a backward crossing on the working link, with the decisions still
+    following the partner after each."""
+
+    async def body(self):
+        env = self.env
+        await self.bring_up(env)
+        link = LinkWatch(env)
+        first = self.window
+        offsets = [await self.line_offset()]
+        shares = []
+        for forward in (True, False):
+            await self.cross(forward)
+            await self.settle(REALIGN_SPAN + 800)
+            offsets.append(await self.line_offset())
+            shares.append([round(link.correct_share(pair, 500), 4) for pair in range(4)])
+        last = self.window - 1
+        self.results["realignments"] = self.watch.events
+        self.results["line offsets"] = offsets
+        self.results["correct decisions after each crossing"] = shares
+        check(offsets == [offsets[0], offsets[0] + 1, offsets[0]],
+              f"line offsets {offsets} over a forward and a backward crossing")
+        self.check_output_counts(first, last)
+        check(env.scoreboard.second_reads >= 1, "no second read was compared")
+        for number, row in enumerate(shares):
+            for pair, share in enumerate(row):
+                check(share >= MIN_CORRECT, f"pair {pair}: {share:.3f} of the last 500 data "
+                      f"decisions after crossing {number + 1} match the partner")
+
+
+class PathLengthLink(CrossingLink):
+    """A forward and a backward realignment on the working link leave every pair's
+    output latency as it was (design review DR-8), with the decisions still following
+    the partner."""
+
+    async def body(self):
+        env = self.env
+        await self.bring_up(env)
+        link = LinkWatch(env)
+        first = self.window
+        start = await self.line_offset()
+        for forward in (True, False):
+            await self.cross(forward)
+            await self.settle()
+        await self.settle(REALIGN_SPAN + 800)
+        check(await self.line_offset() == start, "the line offset did not return")
+        last = self.window - 1
+        self.check_output_counts(first, last)
+        self.check_latency(last)
+        shares = [round(link.correct_share(pair, 500), 4) for pair in range(4)]
+        self.results["realignments"] = self.watch.events
+        self.results["correct decisions after the round trip"] = shares
+        for pair, share in enumerate(shares):
+            check(share >= MIN_CORRECT, f"pair {pair}: {share:.3f} of the last 500 data "
+                  f"decisions after the round trip match the partner")
 
 
 class SteadyCode(MasterTest):
@@ -336,37 +796,11 @@ class SteadyCode(MasterTest):
               f"after acquisition, steps {steps[:16]}")
 
 
-class PathLength(MasterTest):
-    """A backward then a forward realignment leave every pair's output latency as it was."""
-
-    async def body(self):
-        env = self.env
-        data = await self.bring_up(env)
-        await self.run_until(env, data + 200)
-        first = self.window
-        await self.cross(False)
-        await self.settle()
-        await self.cross(True)
-        await self.settle()
-        last = self.window - 1
-        self.check_output_counts(first, last)
-        # Index n leaves in window n + 11 + d_p again, one read per window
-        tail = [read for read in self.watch.reads if last - 200 <= read[0] < last]
-        check(len(tail) == 200 and all(read[1] == 0 for read in tail),
-              "the outputs did not return to one read per window")
-        soft = env.run.model.soft
-        for window, _, _, values in tail:
-            pair_map, skew = self.watch.maps[window - 1], self.watch.skews[window - 1]
-            for lane in range(4):
-                index = window - 11 - skew[pair_map[lane]]
-                expected = int(soft[index][pair_map[lane]])
-                check(values[lane] == expected, f"window {window} lane {lane}: soft {values[lane]}, "
-                      f"index {index} of pair {pair_map[lane]} holds {expected}")
 
 
-class HoldForward(MasterTest):
-    """A held loop steps phi by half a symbol at a time, and the follower walks it over
-    the boundary forward, without a working link."""
+class HoldSearch(MasterTest):
+    """A held loop flips phi by half a symbol within its symbol, so the follower walks
+    512 codes there and back and never crosses the boundary."""
 
     startup = {"DURATION_AGC": 256, "DURATION_ECHO": 400, "DURATION_FFE": 400,
                "DURATION_NEXT": 400, "DURATION_DFE": 400}
@@ -374,55 +808,36 @@ class HoldForward(MasterTest):
     level = 1
     # Long enough for the follower to walk the 512 codes of a step before the next one
     step = 600
-    crossings = 2
+    flips = 4
 
     async def body(self):
         env = self.env
         first = await self.bring_up(env, {"TED_HOLD": self.step << 16 | self.level},
                                     state=LOOP_STATE)
-        # The third and every later odd step put phi half a symbol past a boundary
-        limit = first + (2 * self.crossings + 2) * self.step
-        while sum(event[1] for event in self.watch.events) < self.crossings:
-            check(self.window < limit, f"{len(self.watch.events)} realignments by window "
-                  f"{self.window}, codes {self.watch.code_span(self.window - 8, self.window)}")
-            await self.run_until(env, self.window + 50)
-        await self.settle()
+        await self.run_until(env, first + (self.flips + 1) * self.step)
         last = self.window - 1
-
-        events = self.events_between(first, last)
-        self.results["realignments"] = events
-        check(len(events) >= self.crossings and all(event[1] for event in events),
-              f"realignments {events}, expected forward ones only")
-        check(not any(event[2] for event in events),
-              f"realignments {events}: a forward one after a forward one restores")
-        check(not env.run.model.ted_released, "the timing loop was released")
-        span = self.watch.code_span(first, last)
-        check(len(span) == last - first, f"{len(span)} windows compared in windows {first} "
+        codes = self.watch.code_span(first, last)
+        check(len(codes) == last - first, f"{len(codes)} windows compared in windows {first} "
               f"to {last - 1}, expected {last - first}")
+        check(not env.run.model.ted_released, "the timing loop was released")
 
-        # One window without a read for every forward realignment
-        read_windows = {read[0] for read in self.watch.reads if read[1] == 0}
-        for window, _, _, _ in events:
-            missing = [w for w in range(window, window + OUTPUT_DELAY) if w not in read_windows]
-            check(len(missing) == 1, f"realignment held in window {window}: no read in "
-                  f"windows {missing}, expected one bubble")
-        self.check_output_counts(first, last)
-
-
-# Settings with which the reduced 1 m channel gives a working link in the master role,
-# data from about window 22,000. The loop runs from the start of the FFE phase, because
-# the hold would wait for a reference pair that trains only at the right phase.
-# The cancellers track faster, since every code step moves the sampled echo.
-FAST_LINK = {"DURATION_AGC": 1024, "DURATION_ECHO": 4000, "DURATION_FFE": 8000,
-             "DURATION_NEXT": 3000, "DURATION_DFE": 6000,
-             "GROUP_EC_HEAD": 0x0200_0305, "GROUP_EC_TAIL": 0x0200_0507,
-             "GROUP_NEXT": 0x0400_0507, "GROUP_FFE": 0x0300_0907,
-             "TED_HOLD": 0}
-# At the reset target of 8 the first precursor barely changes with the phase on 1 m,
-# so the detector hardly sees a far-end step. A target of 32 and a proportional shift
-# of 1 let the loop follow it.
-FAST_TED_CTRL = FAST_TED & ~0xFF | 32
-FAST_LOOP_GAIN = regmap.BY_ADDR[regmap.addr_of("LOOP_GAIN")].reset & ~(0x1F << 16) | 1 << 16
+        # Between its walks the follower rests within its deadband of one of two phases
+        # half a symbol apart, and it reaches both of them
+        resting = sorted({code for code, following in zip(codes, codes[1:]) if code == following})
+        self.results["resting codes"] = resting
+        nearest = [min(range(0, CODES, CODES // 2), key=lambda phase: abs(code - phase))
+                   for code in resting]
+        check(set(nearest) == {0, CODES // 2} and all(
+            abs(code - phase) <= DEADBAND for code, phase in zip(resting, nearest)),
+            f"resting codes {resting}, expected codes within {DEADBAND} of 0 and of 512")
+        jumps = [(code, following) for code, following in zip(codes, codes[1:])
+                 if abs(following - code) > 1]
+        check(not self.watch.events, f"realignments {self.watch.events} with a held loop")
+        check(set(self.watch.offsets[w] for w in range(first, last)) == {0},
+              "the line offset moved with a held loop")
+        check(not any(self.watch.blocks[w] for w in range(first, last)), "LINE_BLOCK with a held loop")
+        check(not jumps, f"the code jumped instead of walking: {jumps[:4]}")
+        check(await self.line_offset() == 0, "PHASE.LINE_OFFSET is not 0")
 
 
 class WorkingLink(MasterTest):
@@ -498,10 +913,30 @@ async def path_length(dut):
 
 
 @cocotb.test()
-async def hold_forward(dut):
-    await run_uvm_test(HoldForward)
+async def hold_search(dut):
+    await run_uvm_test(HoldSearch)
 
 
 @cocotb.test()
 async def working_link(dut):
     await run_uvm_test(WorkingLink)
+
+
+@cocotb.test()
+async def blocked_edge(dut):
+    await run_uvm_test(BlockedEdge)
+
+
+@cocotb.test()
+async def blocked_startup(dut):
+    await run_uvm_test(BlockedStartup)
+
+
+@cocotb.test()
+async def cross_both_ways_link(dut):
+    await run_uvm_test(CrossBothWaysLink)
+
+
+@cocotb.test()
+async def path_length_link(dut):
+    await run_uvm_test(PathLengthLink)

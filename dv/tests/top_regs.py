@@ -77,7 +77,7 @@ class RegisterTest(LorTest):
 
         # Unmapped addresses and the coefficient window answer PSLVERR
         unmapped = regmap.unmapped_addresses()
-        probes = [0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00BC, 0x010C, 0x7FFC]
+        probes = [0x002C, 0x005C, 0x0068, 0x007C, 0x00B8, 0x00BC, 0x01FC, 0x7FFC]
         check(not any(regmap.is_mapped(addr) for addr in probes), "a fixed probe is a register")
         probes += self.rng.sample(unmapped, 24)
         # Window addresses outside every block of the reduced build

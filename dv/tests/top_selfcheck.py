@@ -3,11 +3,11 @@
 import cocotb
 from cocotb.triggers import Timer
 from lortb import LorTest, RandomSource, run_uvm_test
-from top_common import check
+from top_common import LAT_OUT, check
 
 CORRUPT_WORD = 45
-# Index 49 carries word 45 on the FFE main tap and leaves in window 49 + 11
-FIRST_WRONG_WINDOW = 60
+# Index 49 carries word 45 on the FFE main tap and leaves in window 49 + 12
+FIRST_WRONG_WINDOW = CORRUPT_WORD + 4 + LAT_OUT
 
 
 class ScoreboardSelfCheck(LorTest):

@@ -59,7 +59,10 @@ async def run_uvm_test(test_class):
     for key, value in test.results.items():
         cocotb.log.info(f"  {key}: {value}")
     out_dir = Path(os.environ.get("LOR_COVERAGE_DIR", "."))
-    export_coverage(out_dir / f"coverage_{test_class.__name__}.json")
+    # Seeds of one case share a build folder, so each keeps its own file
+    seed = os.environ.get("LOR_RANDOM_SEED")
+    name = test_class.__name__ + (f"_seed{seed}" if seed else "")
+    export_coverage(out_dir / f"coverage_{name}.json")
     if test.error is not None:
         raise test.error
     assert test.finished, f"{test_class.__name__} did not finish"

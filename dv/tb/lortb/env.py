@@ -109,7 +109,8 @@ class LorEnv(uvm_env):
         self.pcs.rx_monitor.ap.connect(self.scoreboard.window_export)
         self.apb.monitor.ap.connect(self.scoreboard.apb_export)
         self.apb.monitor.setup_ap.connect(self.scoreboard.setup_export)
-        self.scoreboard.cov_ap.connect(self.coverage.analysis_export)
+        self.scoreboard.cov_ap.connect(self.coverage.window_export)
+        self.scoreboard.coef_ap.connect(self.coverage.coef_export)
         self.scoreboard.window_hooks.append(self._announce_hook)
 
         # Transmit words are drawn before the ADC word of the same index
@@ -203,7 +204,11 @@ class LorEnv(uvm_env):
         # The master role takes no data start in the first 32 windows of export
         if settings.role_master:
             earliest = max(earliest, run.export_seen + MASTER_EXPORT_WINDOWS)
-        run.announce_word = run.source.announce(run.model.export_dfe(), settings.skew, earliest)
+        # The partner counts the deskew depth from index n + 11, so it takes the
+        # FIFO depth SKEW + 1 - a_p to meet the switch index at every alignment
+        align = regmap.align_of(run.model.cfg.read(regmap.addr_of("ALIGN")))
+        depth = [skew + 1 - shift for skew, shift in zip(settings.skew, align)]
+        run.announce_word = run.source.announce(run.model.export_dfe(), depth, earliest)
         if run.announce_word <= window:
             raise BenchError(f"announce planned for word {run.announce_word}, already past")
 

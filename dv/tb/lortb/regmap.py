@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 BLOCK_ID = 0x4C4F4543
 COEF_BASE = 0x8000
-IRQ_BITS = 0x1FF
+IRQ_BITS = 0x3FF
 
 
 @dataclass(frozen=True)
@@ -38,7 +38,7 @@ REGISTERS = [
     _group("GROUP_FFE", 0x003C, 0x0300_0C09),
     _group("GROUP_DFE", 0x0040, 0x0300_0100),
     Register("LOOP_START", 0x0044, "RW", 0x0003_0303, 0x000F_0F0F),
-    Register("LOOP_GAIN", 0x0048, "RW", 0x0C03_060A, 0x1F1F_1F1F),
+    Register("LOOP_GAIN", 0x0048, "RW", 0x0A03_060A, 0x1F1F_1F1F),
     Register("GAIN_INIT", 0x004C, "RW", 128, 0x0000_FFFF),
     Register("AGC", 0x0050, "RW", 0x0100_0200, 0x07FF_07FF),
     Register("IMPULSE", 0x0054, "RW", 0x0000_0010, 0x3FFF_00FF),
@@ -58,8 +58,9 @@ REGISTERS = [
     Register("TED_CTRL", 0x00C0, "RW", 0x0002_4008, 0x0007_FFFF),
     Register("TED_ACQUIRE", 0x00C4, "RW", 4096, 0x0000_FFFF),
 ] + [
-    Register(f"MSE_THRESH_{phase}", 0x00C8 + 4 * number, "RW", 0, 0xFFFF_FFFF)
-    for number, phase in enumerate(("ECHO", "FFE", "NEXT", "DFE", "DATA"))
+    Register(f"MSE_THRESH_{phase}", 0x00C8 + 4 * number, "RW", reset, 0xFFFF_FFFF)
+    for number, (phase, reset) in enumerate((("ECHO", 0), ("FFE", 50), ("NEXT", 8),
+                                             ("DFE", 8), ("DATA", 1024)))
 ] + [
     Register("ALARM_CTRL", 0x00DC, "RW", 0, 0x800F_FFFF),
     Register("ALARM_THRESH", 0x00E0, "RW", 0, 0xFFFF_FFFF),
@@ -73,6 +74,9 @@ REGISTERS = [
     Register("DIAG_TAP", 0x0100, "RO", 0),
     Register("DIAG_AMPLITUDE", 0x0104, "RO", 0),
     Register("DIAG_DISTANCE", 0x0108, "RO", 0),
+    Register("ALIGN", 0x010C, "RO", 0),
+    Register("ALIGN_CTRL", 0x0110, "RW", 0x1014_A680, 0xFF1F_FFF1),
+    Register("TED_GEAR", 0x0114, "RW", 0x0000_0000, 0xFFFF_1F1F),
 ]
 
 BY_NAME = {reg.name: reg for reg in REGISTERS}
@@ -80,7 +84,7 @@ BY_ADDR = {reg.addr: reg for reg in REGISTERS}
 
 # Status registers follow the datapath and are predicted by the model
 STATUS_NAMES = {"STATUS", "PGA", "PHASE", "RESTARTS", "DIAG_TAP", "DIAG_AMPLITUDE",
-                "DIAG_DISTANCE"} | {
+                "DIAG_DISTANCE", "ALIGN"} | {
     f"{kind}_{p}" for kind in ("MSE", "COUNT", "GAIN", "SNR") for p in range(4)}
 
 # CTRL fields
@@ -89,6 +93,9 @@ CTRL_SOFT_RESET = 1 << 1
 CTRL_ROLE_MASTER = 1 << 2
 STATUS_DP_READY = 1 << 5
 STATUS_DIAG_BUSY = 1 << 8
+STATUS_LINE_BLOCK = 1 << 9
+STATUS_FREQ_LOCKED = 1 << 10
+STATUS_ALIGN_DONE = 1 << 11
 STATUS_MSE_ALARM = 0xF << 12
 DIAG_START = 1 << 0
 
@@ -102,6 +109,7 @@ IRQ_RETRAIN = 1 << 5
 IRQ_RESTART = 1 << 6
 IRQ_IMPULSE = 1 << 7
 IRQ_DIAG_DONE = 1 << 8
+IRQ_LINE_BLOCK = 1 << 9
 
 # Coefficient window blocks: name, base, stride per block, blocks, taps (full, reduced)
 COEF_BLOCKS = (
@@ -110,6 +118,12 @@ COEF_BLOCKS = (
     ("ffe", 0xA000, 0x40, 4, (16, 16)),
     ("dfe", 0xA100, 0x80, 4, (24, 24)),
 )
+
+
+def align_of(value):
+    """Signed alignment of every physical pair from an ALIGN read."""
+    fields = [value >> (2 * pair) & 3 for pair in range(4)]
+    return [field - 4 if field & 2 else field for field in fields]
 
 
 def addr_of(name):

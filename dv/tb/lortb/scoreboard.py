@@ -50,6 +50,7 @@ class LorScoreboard(uvm_component):
         self.irq_export = _imp("irq_export", self, self.write_irq)
         self.setup_export = _imp("setup_export", self, self.write_setup)
         self.cov_ap = uvm_analysis_port("cov_ap", self)
+        self.coef_ap = uvm_analysis_port("coef_ap", self)
         self.env = None
         self.windows_compared = 0
         self.reads_checked = 0
@@ -126,7 +127,7 @@ class LorScoreboard(uvm_component):
         run.last_state = out.seq_state
         run.states[window] = out.seq_state
         run.states.pop(window - 64, None)
-        self.cov_ap.write((run, record, word, out))
+        self.cov_ap.write((run, record, word, out, raised))
         for hook in list(self.window_hooks):
             hook(run, window, out)
 
@@ -158,7 +159,7 @@ class LorScoreboard(uvm_component):
             if seen[lane] == expected[lane]:
                 continue
             pair = settings.pair_map[lane]
-            index = window - 11 - settings.skew[pair]
+            index = window - 12 - settings.skew[pair]
             lines.append(f"  lane {lane} is pair {pair} (polarity {settings.polarity[lane]}), "
                          f"index {index}:")
             for stream in TRACE_STREAMS:
@@ -233,7 +234,7 @@ class LorScoreboard(uvm_component):
             addr, apb_item.write, apb_item.data, window=request_window, slot=request_slot,
             strobe=apb_item.strobe,
             pair_map=tuple(pair_map >> (2 * lane) & 3 for lane in range(4)), ref_pair=ref_pair)
-        self.coef_pending = ("served", run, access)
+        self.coef_pending = ("served", run, (access, access.slot_window))
 
     def _check_coef(self, record, addr):
         kind, run, detail = self.coef_pending
@@ -253,7 +254,7 @@ class LorScoreboard(uvm_component):
             self.coef_checked += 1
             return
 
-        access = detail
+        access, slot_window = detail
         done = 3 * record.window + record.slot
         if record.slverr != int(access.err):
             raise BenchError(f"{where}: PSLVERR {record.slverr}, expected {int(access.err)}")
@@ -269,6 +270,7 @@ class LorScoreboard(uvm_component):
                 raise BenchError(f"{where}: read 0x{record.data:08X}, expected 0x{expected:08X} "
                                  f"({access.target})")
         self.coef_checked += 1
+        self.coef_ap.write((run, access, slot_window))
 
     # APB
     def write_apb(self, record):

@@ -52,7 +52,7 @@ of words, and `partner.force_levels()` picks the partner's PAM-16 levels.
 `master=True` puts us in the master role, where the phase code places every
 word against our own transmit grid and moves echo and NEXT with it, and
 `far_step()` jumps the partner's phase by a fraction of a symbol at a given
-word. `dv/tests/test_channel_options.py` checks each option against a direct
+word, and `far_ramp()` spreads such a jump evenly over a span of words. `dv/tests/test_channel_options.py` checks each option against a direct
 computation on the plant.
 
 ## Tests
@@ -64,17 +64,26 @@ computation on the plant.
 | `test_resets` | reduced | Hardware and soft resets in mid-traffic and in every state, first-cycle accesses, word 0 after every reset | 15 to 45 s |
 | `test_random_closed_loop[1-4]` | reduced | 4,000 windows on a 1 to 10 m channel with random skew, map, polarity, clip bursts, impulses and low-power requests | 50 to 150 s |
 | `test_pair_skew_startup` | reduced | Pair 1 two and a half symbols behind the reference pair, pairs 2 and 3 by a half and one and a half, deskewed by `SKEW`. Short start-up and 1,200 data windows in data mode on every pair | 92 s |
+| `test_align_depths` (slow) | reduced | Pair 1 twelve and a half symbols and pair 2 half a symbol behind the reference pair on 1 m, deskewed at `SKEW` 0 and 12. Start-up of about 82,000 windows with `ALIGN_CTRL.MINUS` 5 (other fields 1 / DWELL 4 / LEVEL 0 / PLUS 20 / SETTLE 0). Both pairs move by -1 in the FFE state (FIFO depths 2 and 14), `ALIGN` and `ALIGN_DONE` read back, 99 % of the last 800 data decisions of every pair match the partner and every lane carries the same partner symbol | about an hour |
 | `test_quiet_after_drift` | reduced | Quiet with a silent partner while our echo drifts by 3 %, then refresh with the MSE alarm armed at four times the settled MSE. No retrain, restart or alarm | 96 s |
 | `test_modulo_wrap` | reduced | 400 partner symbols of +15 and -15 in data mode, soft values beyond the modulo boundary on every pair | 80 s |
 | `test_link_after_full_startup[...]` (slow) | reduced | The three cases above on 1 m after a start-up of about 72,000 windows, where 99 % of the data decisions (and of the +15 and -15 symbols) must match the partner, every lane must carry the same partner symbol, and the drift must raise the MSE by half and the cancellers bring it back | not run |
-| `test_master[cross_both_ways]` | reduced | Master role on 1 m. Far-end phase steps of at most 0.2 UI drive the loop across the boundary forward and then straight back in data mode. One read lost per forward and one second read and one placeholder per pair per backward realignment, and the second one restores | not measured |
-| `test_master[two_backward]` | reduced | Two backward crossings in a row, the second without restore | not measured |
-| `test_master[frozen_round_trip]` | reduced | Every group stopped by a start state of 15 (FREEZE would hold the crossings too), all coefficients read through the window. A forward crossing moves each echo and NEXT tap to its neighbour (FFE and DFE unchanged) and the crossing straight back returns every coefficient | not measured |
-| `test_master[skewed_swap]` | reduced | One pair 12 symbols ahead of the others (`SKEW` 12 on it, 0 on the rest), `PAIR_MAP` changed in export and again while a backward realignment is on its way out. Each pair's placeholder leaves exactly its depth in symbols after an unskewed pair's | not measured |
-| `test_master[steady_code]` | reduced | Reset slew limit and deadband in data mode. Once `PHASE_ACQUIRED` sets, no reversal of the code in 3,000 windows | not measured |
-| `test_master[path_length]` | reduced | A backward then a forward realignment. The outputs return to one read per window and index `n` leaves in window `n + 11 + d_p` | not measured |
+| `test_master[cross_both_ways]` | reduced | Reference word held (see below). A backward crossing in data and the forward one straight back. Line offsets 0, -1 and 0, one read lost for the forward and one second read added for the backward realignment, one placeholder per lane with soft value and decision 0 | 30 s processor, 706 windows |
+| `test_master[two_backward]` | reduced | Random taps written into the echo cancellers of pairs 1 and 2 and the NEXT cancellers of pair 1, then two backward crossings and one forward. Line offsets 0, -1, -2 and -1, every tap reads back unchanged, and in every window from the first crossing on the model's 16 estimates equal the convolution of the read-back taps with our transmit words at that window's line offset | 95 s processor, 3,589 windows |
+| `test_master[frozen_round_trip]` | reduced | Every group held by a start state of 15 (FREEZE would hold the crossings too), random taps in every block of pair 3. Every tap reads the same after a backward crossing and after the crossing straight back | 60 s processor, 2,174 windows |
+| `test_master[skewed_swap]` | reduced | Pair 2 twelve symbols ahead of the others, `PAIR_MAP` changed in export and again while a backward realignment is on its way out. Each pair's placeholder leaves exactly its depth in reads after an unskewed pair's | 25 s processor, 615 windows |
+| `test_master[steady_code]` | reduced | Reset slew limit and deadband in data mode. Once `PHASE_ACQUIRED` sets, no reversal of the code in 3,000 windows. Fails at present with two reversals (steps -1, -1, -1, -1, +1, -1, -1, -1), bit-exact with the model | 243 s processor |
+| `test_master[path_length]` | reduced | A backward then a forward realignment (design review DR-8). The line offset returns, the outputs return to one read per window and index `n` leaves in window `n + 12 + d_p - a_p` | 30 s processor, 900 windows |
+| `test_master[hold_search]` | reduced | A held loop flips phi by half a symbol. The code walks between two phases 512 codes apart and rests within the deadband of each, with no realignment, no line move and no `LINE_BLOCK` | 139 s processor |
+| `test_master[blocked_edge]` | reduced | Backward crossings to a line offset of -2, where the next one is blocked. In data `STATUS.LINE_BLOCK` holds and the LINE_BLOCK interrupt fires, with no restart. An MSE-alarm retrain into echo then restarts the start-up on the same block, and the offset walks back to 0 from the fifth window after the restart window | 83 s processor, 2,699 windows |
+| `test_master[blocked_startup]` | reduced | Reference word held at -100 from the echo state, which the loop runs from. Two forward crossings in echo to a line offset of +2, where the next one is blocked. `STATUS.LINE_BLOCK` is held in the restart window only, the LINE_BLOCK and RESTART interrupts fire, `RESTARTS` reads one start-up restart and the offset walks back to 0 | 107 s processor, 3,230 windows |
+| `test_master[cross_both_ways_link]` (slow) | reduced | The working 1 m link in the master role (data from about window 22,600) with the code near 1004 at a line offset of -1. Far-end ramps of one code per 32 windows until the loop crosses forward, then back. Line offsets, read counts and placeholders as above, and 99 % of the last 500 decisions of every pair match the partner after each crossing | 677 s processor, 28,609 windows (forward crossing in window 24,275, backward in 27,746, at least 99.2 % of the decisions right after each) |
+| `test_master[path_length_link]` (slow) | reduced | The same working link and ramps, a forward then a backward realignment. The line offset returns, one read per window again with index `n` leaving in window `n + 12 + d_p - a_p`, and 99 % of the last 500 decisions of every pair match the partner | 645 s processor, 27,538 windows (forward crossing in window 24,275, backward in 26,574) |
+| `test_slave_ppm` (slow) | reduced | Slave role on 1 m with the partner 100 ppm fast, short start-up with the loop running from the FFE phase, then data mode until the code has wrapped twice (at about windows 11,000 and 18,500) | 522 s processor |
 | `test_startup_restart` | reduced | A failed export check restarts from AGC. `RESTARTS`, the RESTART interrupt, PGA, phase and gain reset values and sampled taps of every block read 0 after the clear round | 56 s |
-| `test_interrupts` | reduced | Every `IRQ_STATUS` source raised and cleared, and a CLIP event in the cycle of its W1C | 12 s |
+| `test_interrupts` | reduced | Every `IRQ_STATUS` source but LINE_BLOCK raised and cleared, and a CLIP event in the cycle of its W1C | 23 s processor |
+| `test_retrain_in_switch_window` | reduced | The interrupts case with a 40-window DFE phase and `MSE_CTRL` 3: the export check restarts the start-up once, and the MSE alarm then retrains from data inside every pair's switch window, whose errors must stay unqualified | 54 s |
+| `test_noisy_startup_restart` | reduced | Short start-up at the reset thresholds on a channel with raised noise (`noise_db` -20 in this test only): the export check fails and the start-up restarts from AGC | see the test |
 | `test_coefficient_window` | reduced | Writes meeting updates, in a clip freeze, to a frozen group and in quiet, refused taps, addresses outside the blocks, every tap read, access phases within 17 and 18 cycles | 57 s |
 | `test_clip_freeze` | reduced | A clip burst in round phase 2 on pair 1 in the DFE phase. No tap of the pair moves while it is frozen and every tap moves in the round after | 28 s |
 | `test_diag_reflections` | reduced | Connectors at 2.5 m (head bank) and 7 m (tail bank), two searches after 5,000 echo windows checked against the channel's placed reflections | 66 s |
@@ -82,6 +91,57 @@ computation on the plant.
 | `test_full_100m_30k` (slow) | full | The first 30,000 windows on the 100 m channel | 7 to 17 min |
 | `test_full_10m_startup` (slow) | full | Reset to data mode on the 10 m channel with short phases | about 6 min |
 
+The short crossing cases hold the reference pair's ADC word at a level the test
+picks, with `GAIN_INIT` 256, every group and the BLW loop held off, `TED_KP` 0 and
+`TED_CTRL.TARGET` 0. The slicer then sees eight times the word on that pair, so
+the detector reads a constant that follows from the slicer and detector formulas
+of the specification:
+
+| Held word | Slicer input | Detector | Follower |
+| --- | --- | --- | --- |
+| 64 | 512 | 0 while the pair is still in training | still |
+| 200 | 1600 | 0 in data mode | still |
+| 300 | 2400 | -56,832 in data mode | one code back per window |
+| 400 | 3200 | +156,672 in data mode | one code forward per window |
+| -100 | -800 | +409,600 in the echo state, where the error is the slicer input | one code forward per window |
+
+The other three pairs carry the 1 m channel. This makes a crossing a matter of
+tens of windows and a whole symbol about 1,040 windows, so the cases fit in
+`make test`, but the link itself is not working in them. The working link is
+covered by `cross_both_ways_link`, whose loop follows a far-end ramp of one code
+per 32 windows with a lag of 20 to 50 codes. It does not follow a ramp of one code
+per 16 windows over a whole symbol (the link is lost after about 150 codes in the
+model), so two crossings in the same direction are not run on the working link.
+
 Wall times exclude the Verilator build, which takes several minutes per size.
-Each run writes its coverage to `coverage_<test>.json` in its build folder and
-appends its wall time to `top_wall_times.txt` in the build root.
+Each run appends its wall and processor time to `top_wall_times.txt` in the
+build root. The processor time is the simulator's own, so it is the better
+guide to a case's cost on a shared machine.
+
+## Functional coverage
+
+`lortb/coverage.py` samples the ports, the register reads and the model's
+outputs of every compared window, never the design's internals. The scoreboard
+compares every port with the model before the coverage sees the window, so the
+model's values stand for the ports there. Each run writes its bins to
+`coverage_<test>.json` and a plain list of the bins hit and missed to
+`coverage_<test>.txt` in its build folder. `make coverage` merges the files of
+the passing runs with `functional_report.py` and prints every bin, hit or
+missed, after the line and branch report.
+
+| Cover point | Bins |
+| --- | --- |
+| `lor.seq.state`, `lor.seq.transition` | Every state, and every transition of the start-up order, the restarts into AGC, the retrains into states 1 to 5 and the low-power round |
+| `lor.seq.restart_from` | State before a restart window, AGC to export |
+| `lor.pam16.level`, `lor.pam16.lane_x_outer` | Every PAM-16 decision at the PCS port, and +15 and -15 on every lane |
+| `lor.pam16.wrap`, `lor.pam16.jump` | A data-mode soft value above and below the modulo range, and consecutive decisions from +15 to -15 and back |
+| `lor.clip.pair`, `lor.clip.state` | A word at a rail on every pair and in every state |
+| `lor.lpi.state`, `lor.lpi.refresh_end` | `pcs_lpi_i` high in start-up, data, quiet and refresh, and a refresh that ends with the request released or still high |
+| `lor.role.role_x_phase` | Both roles in idle, start-up, data and quiet or refresh |
+| `lor.realign.direction_x_phase` | Forward and backward realignments in start-up and in data |
+| `lor.line.offset`, `lor.line.block_edge_x_phase` | Every line offset, and a block at either edge before and in data |
+| `lor.realign.target`, `lor.realign.sequence` | The line offset that each realignment moves to (forward to -1 up to +2, backward to +1 down to -2), and each pair of consecutive realignments (forward or backward after forward or backward) |
+| `lor.window.access` | Window writes and reads served in a slot with an update of the tap, writes in a held slot, writes carried past a realignment and accesses inside its qualify block |
+| `lor.irq.source` | All ten interrupt sources |
+| `lor.align.pair_x_value` | Every alignment on every pair |
+| `lor.skew.depth`, `lor.map.*`, `lor.reset.*`, `lor.slicer.*`, `lor.impulse.pair`, `lor.switch.pair` | Deskew depths 0 to 12, pair map and polarity, resets in every state, slicer modes, impulses and data switches per pair |
