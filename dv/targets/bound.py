@@ -21,6 +21,9 @@ EC_TAPS = 224
 EC_HEAD = 32
 NEXT_TAPS = 48
 
+# Tap j meets the word 2 + j symbols old at the nominal line offset
+LINE_AHEAD = 2
+
 # Stated coefficient LSBs in ADC LSB per TX LSB
 EC_HEAD_LSB = 2.0 ** -15
 EC_TAIL_LSB = 2.0 ** -13
@@ -78,15 +81,16 @@ class PairLink:
             quant = EC_HEAD * EC_HEAD_LSB ** 2 + (EC_TAPS - EC_HEAD) * EC_TAIL_LSB ** 2
             quant += 3 * NEXT_TAPS * NEXT_LSB ** 2
             self.white += TX_POWER * quant / 12
-            tails = [echo[EC_TAPS:]]
+            tails = [echo[:LINE_AHEAD], echo[LINE_AHEAD + EC_TAPS:]]
             for aggressor in range(PAIRS):
                 if aggressor != pair:
-                    tails.append(plant.near[pair, aggressor, NEXT_TAPS:] * per_lsb)
+                    crosstalk = plant.near[pair, aggressor] * per_lsb
+                    tails += [crosstalk[:LINE_AHEAD], crosstalk[LINE_AHEAD + NEXT_TAPS:]]
             for tail in tails:
                 for lag in range(min(FFE_TAPS, tail.size)):
                     self.colour[lag] += TX_POWER * np.dot(tail[:tail.size - lag], tail[lag:])
-            self.head_peak = np.abs(echo[:EC_HEAD]).max()
-            self.tail_peak = np.abs(echo[EC_HEAD:EC_TAPS]).max()
+            self.head_peak = np.abs(echo[LINE_AHEAD:LINE_AHEAD + EC_HEAD]).max()
+            self.tail_peak = np.abs(echo[LINE_AHEAD + EC_HEAD:LINE_AHEAD + EC_TAPS]).max()
 
     def pulse(self, times):
         position = np.asarray(times) * self.phases
@@ -176,6 +180,24 @@ def pair_snr(link, tau, main, pinned):
 def best_phase(link, main, pinned, lo=-1.0, hi=0.3, step=0.025):
     grid = link.peak + np.arange(lo, hi + step / 2, step)
     return max((solve(link, tau, main, pinned)[0], tau) for tau in grid)
+
+
+def pair_bounds(channel, target, main_tap=4, ref_pair=0):
+    """Bound of every pair at the phase the timing loop settles at, a pair other
+    than the reference pair counted on its better symbol alignment."""
+    codes = settle_pga(channel)
+    real = [PairLink(channel, p, codes[p], residue=True) for p in range(PAIRS)]
+    ref = real[ref_pair]
+    tau = criterion_phase(ref, main_tap, True, target, ref.peak - 1.0, ref.peak + 0.3)
+    if tau is None:
+        tau = best_phase(ref, main_tap, True)[1]
+    bounds = []
+    for p in range(PAIRS):
+        if p == ref_pair:
+            bounds.append(solve(ref, tau, main_tap, True)[0])
+        else:
+            bounds.append(max(pair_snr(real[p], tau + ref.delay - real[p].delay, main_tap, False)))
+    return bounds
 
 
 def report(length, seed, args):

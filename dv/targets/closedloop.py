@@ -1,5 +1,6 @@
 """Closed loop of a DSP model, the channel and the PCS, shared by the target scripts."""
 
+import copy
 import sys
 import time
 from dataclasses import dataclass, field
@@ -9,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from lorchan import Channel  # noqa: E402
+from lorchan import TX_DATA, Channel, Partner  # noqa: E402
 from lorfloat import FloatModel  # noqa: E402
 from lormodel import Config, RefModel  # noqa: E402
 from lormodel import config as regs  # noqa: E402
@@ -17,9 +18,12 @@ from lormodel.slots import FFE_MAIN  # noqa: E402
 
 PAIRS = 4
 AFE_LATENCY = 4
-STATE_NAMES = ("idle", "AGC", "echo", "FFE and timing", "NEXT", "DFE", "export", "data")
+STATE_NAMES = ("idle", "AGC", "echo", "FFE and timing", "NEXT", "DFE", "export", "data",
+               "quiet", "refresh")
 EXPORT = 6
 DATA = 7
+QUIET = 8
+REFRESH = 9
 DATA_MODE = 2
 
 # PAM-16 power at the slicer: 64^2 (15^2 + 13^2 + ... + 1^2) / 8
@@ -77,52 +81,111 @@ def _field(out, name, kind):
     return getattr(out, name) if kind == "fixed" else out[name]
 
 
+class LinkRun:
+    """Closed loop of one model and one channel that can be stepped in stages.
+
+    lpi(T) gives pcs_lpi_i for window T and hook(T, run) is called before
+    window T is stepped, so a script can write registers or plan a quiet
+    period on the way. The partner retrains with us: when our transmitter
+    leaves data for training, it sends PAM-2 training again until the next
+    data announcement.
+    """
+
+    def __init__(self, model, kind, channel, windows):
+        self.model, self.kind, self.channel = model, kind, channel
+        self.link = Link(phase=np.zeros(windows, dtype=np.int64),
+                         error=np.zeros((PAIRS, windows)),
+                         qualify=np.zeros((PAIRS, windows), dtype=bool),
+                         mode=np.zeros((PAIRS, windows), dtype=np.int64),
+                         decision=np.zeros((PAIRS, windows), dtype=np.int64))
+        self.link.states = np.zeros(windows, dtype=np.int64)
+        self.link.announces = []
+        self.codes = {}
+        self.tx_mode = 0
+        self.announce = None
+        self.T = 0
+        self.seconds = 0.0
+
+    def run(self, windows=None, data_windows=None, lpi=None, hook=None, progress=None):
+        """Steps up to window `windows` (exclusive), or until `data_windows` after the switch."""
+        link, model, kind, channel = self.link, self.model, self.kind, self.channel
+        stop = link.phase.size if windows is None else min(windows, link.phase.size)
+        start = time.time()
+        while self.T < stop:
+            T = self.T
+            if hook:
+                hook(T, self)
+            tx = channel.our_tx(T, self.tx_mode)
+            pga, phase = self.codes.pop(T, ([32] * PAIRS, 0))
+            adc = channel.adc(T, pga, phase)
+            if kind == "fixed":
+                out = model.step(adc, tx, lpi=lpi(T) if lpi else 0, data_start=int(T == self.announce))
+            else:
+                out = model.step(adc, tx, data_start=int(T == self.announce))
+
+            state = _field(out, "seq_state", kind)
+            link.entered.setdefault(state, T)
+            link.states[T] = state
+            self.codes[T + AFE_LATENCY] = (_field(out, "pga", kind), _field(out, "phase_code", kind))
+            tx_mode = _field(out, "tx_mode", kind)
+            if self.tx_mode == TX_DATA and tx_mode != TX_DATA:
+                _retrain_partner(channel)
+                self.announce = None
+            self.tx_mode = tx_mode
+            link.phase[T] = _field(out, "phase_code", kind)
+            link.pga = _field(out, "pga", kind)
+            if T >= 9:
+                error, qualify, mode, decision = _streams(model, out, kind, T)
+                link.error[:, T - 9] = error
+                link.qualify[:, T - 9] = qualify
+                link.mode[:, T - 9] = mode
+                link.decision[:, T - 9] = decision
+
+            # The PCS answers export ready with the partner's data announcement
+            if state == EXPORT and self.announce is None:
+                # The partner counts the deskew depth from index n + 11, so it takes
+                # SKEW + 1 - a_p to meet the model's switch index at every alignment
+                depth = [d + 1 - a for d, a in zip(model.cfg.settings().skew,
+                                                   model.aligner.align)]
+                self.announce = channel.partner.announce(model.export_dfe(), depth,
+                                                         main_tap=FFE_MAIN)
+                link.announce = self.announce
+                link.announces.append(self.announce)
+            self.T = T + 1
+            if progress and T % progress == progress - 1:
+                print(f"  window {T + 1}: state {STATE_NAMES[min(state, len(STATE_NAMES) - 1)]}, "
+                      f"{self.seconds + time.time() - start:.0f} s", flush=True)
+            if data_windows is not None and DATA in link.entered \
+                    and T >= link.entered[DATA] + data_windows:
+                break
+        self.seconds += time.time() - start
+        link.windows = self.T
+        link.seconds = self.seconds
+        return link
+
+    def trimmed(self):
+        """The Link with every array cut to the windows stepped."""
+        link = self.link
+        for name in ("phase", "states", "error", "qualify", "mode", "decision"):
+            setattr(link, name, getattr(link, name)[..., :self.T])
+        return link
+
+
+def _retrain_partner(channel):
+    """The partner goes back to PAM-2 training from its next symbol on."""
+    old = channel.partner
+    partner = Partner(channel, old._seed)
+    for name in ("sent", "levels", "generated", "_silent", "_forced"):
+        setattr(partner, name, copy.deepcopy(getattr(old, name)))
+    partner.train_start = old.generated + 1
+    channel.partner = partner
+
+
 def run_link(model, kind, channel, windows, data_windows=None, progress=None):
     """Step from reset for `windows` windows, or until `data_windows` after the switch."""
-    link = Link(phase=np.zeros(windows, dtype=np.int64),
-                error=np.zeros((PAIRS, windows)), qualify=np.zeros((PAIRS, windows), dtype=bool),
-                mode=np.zeros((PAIRS, windows), dtype=np.int64),
-                decision=np.zeros((PAIRS, windows), dtype=np.int64))
-    codes = {}
-    tx_mode = 0
-    announce = None
-    start = time.time()
-    for T in range(windows):
-        tx = channel.our_tx(T, tx_mode)
-        pga, phase = codes.pop(T, ([32] * PAIRS, 0))
-        adc = channel.adc(T, pga, phase)
-        out = model.step(adc, tx, data_start=int(T == announce))
-
-        state = _field(out, "seq_state", kind)
-        link.entered.setdefault(state, T)
-        codes[T + AFE_LATENCY] = (_field(out, "pga", kind), _field(out, "phase_code", kind))
-        tx_mode = _field(out, "tx_mode", kind)
-        link.phase[T] = _field(out, "phase_code", kind)
-        link.pga = _field(out, "pga", kind)
-        if T >= 9:
-            error, qualify, mode, decision = _streams(model, out, kind, T)
-            link.error[:, T - 9] = error
-            link.qualify[:, T - 9] = qualify
-            link.mode[:, T - 9] = mode
-            link.decision[:, T - 9] = decision
-
-        # The PCS answers export ready with the partner's data announcement
-        if state == EXPORT and announce is None:
-            skew = model.cfg.settings().skew
-            announce = channel.partner.announce(model.export_dfe(), skew, main_tap=FFE_MAIN)
-            link.announce = announce
-        if progress and T % progress == progress - 1:
-            print(f"  window {T + 1}: state {STATE_NAMES[state]}, "
-                  f"{time.time() - start:.0f} s", flush=True)
-        if data_windows is not None and DATA in link.entered \
-                and T >= link.entered[DATA] + data_windows:
-            break
-    link.windows = T + 1
-    link.seconds = time.time() - start
-    link.phase = link.phase[:link.windows]
-    for name in ("error", "qualify", "mode", "decision"):
-        setattr(link, name, getattr(link, name)[:, :link.windows])
-    return link
+    runner = LinkRun(model, kind, channel, windows)
+    runner.run(data_windows=data_windows, progress=progress)
+    return runner.trimmed()
 
 
 def phase_mse(link, span=2_000):
@@ -155,16 +218,18 @@ def slicer_snr(link, settle, span):
     return np.array(snr)
 
 
-def symbol_errors(link, channel, count, skip=24):
+def symbol_errors(link, channel, count, skip=24, after=0):
     """Data-mode symbol error rate per pair against the partner's levels.
 
     Index n is compared with the partner symbol whose main cursor fell in ADC
     word n - FFE_MAIN. The best of the offsets -2 .. 2 is taken, so a receiver that
-    settled one symbol off is still scored, and the offset is returned too.
+    settled one symbol off is still scored, and the offset is returned too. Only
+    indices from `after` on are counted.
     """
     rates, offsets = [], []
     for pair in range(PAIRS):
         data = np.flatnonzero(link.mode[pair] == DATA_MODE)
+        data = data[data >= after]
         index = data[skip:skip + count]
         if index.size < count:
             rates.append(1.0)

@@ -17,6 +17,7 @@ def main():
     parser.add_argument("--model", choices=("fixed", "float"), default="float")
     parser.add_argument("--length", type=float, default=30.0)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ppm", type=float, default=0.0, help="partner frequency offset")
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--data-windows", type=int, default=12_000)
     parser.add_argument("--every", type=int, default=20_000, help="windows between phase lines")
@@ -28,7 +29,7 @@ def main():
 
     cfg = loop.make_config(loop.parse_writes(args.writes))
     model = loop.make_model(args.model, cfg)
-    channel = loop.new_channel(args.length, args.seed, half_skew=args.half_skew)
+    channel = loop.new_channel(args.length, args.seed, ppm=args.ppm, half_skew=args.half_skew)
     ref = cfg.settings().ref_pair
 
     # Gain and taps of the reference pair as each state is entered
@@ -36,8 +37,8 @@ def main():
     integrator = []
     step = model.step
 
-    def recording_step(adc, tx, data_start=0):
-        out = step(adc, tx, data_start=data_start)
+    def recording_step(adc, tx, **inputs):
+        out = step(adc, tx, **inputs)
         state = out.seq_state if args.model == "fixed" else out["seq_state"]
         if not entries or entries[-1][0] != state:
             if args.model == "fixed":
@@ -57,7 +58,7 @@ def main():
     # Sampling phase of the reference pair against its own pulse peak, in UI
     peak = bound.PairLink(channel, ref, bound.chan.PGA_CENTRE, residue=False).peak
     words = np.arange(link.windows)
-    position = words + channel.theta[:link.windows] + channel.start_phase - channel.plant.far_delay[ref]
+    position = channel._partner_position(words, channel.theta[:link.windows], ref)
     offset = (position - peak + 0.5) % 1 - 0.5
 
     print(f"{args.model} model, {args.length:g} m, seed {args.seed}, {link.windows} windows")

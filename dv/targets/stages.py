@@ -16,6 +16,8 @@ STATE_NAMES = ("idle", "AGC", "echo", "FFE", "NEXT", "DFE", "export", "data")
 # Index recorded after window T, old enough that both models have sliced it
 LAG = 12
 SPAN = 2_000
+# Data indices left out after the switch, past the switch window and the loops' settling
+SWITCH_SETTLE = 2_000
 
 # Register LSB of every coefficient group in the double-precision model's units
 REGISTER_LSB = {"ec_head": 2.0 ** -23, "ec_tail": 2.0 ** -21, "next": 2.0 ** -21,
@@ -43,7 +45,11 @@ def run(args):
     cfg_float = loop.make_config(loop.parse_writes(args.writes))
     fixed = loop.make_model("fixed", cfg_fixed)
     real = loop.make_model("float", cfg_float)
-    channel = loop.new_channel(args.length, args.seed, half_skew=args.half_skew)
+    if args.zero_skew:
+        channel = loop.Channel(length_m=args.length, seed=args.seed, skew_percent=0.0,
+                               pair_delay=(0.0,) * PAIRS)
+    else:
+        channel = loop.new_channel(args.length, args.seed, half_skew=args.half_skew)
 
     windows = args.windows
     record = Recorder(windows)
@@ -104,8 +110,8 @@ def run(args):
         # partner precodes with the taps of the model chosen by --precoder
         if state == loop.EXPORT and announce is None:
             taps = fixed.export_dfe() if args.precoder == "fixed" else real.export_dfe()
-            skew = cfg_fixed.settings().skew
-            announce = channel.partner.announce(taps, skew, main_tap=FFE_MAIN)
+            depth = [d + 1 - a for d, a in zip(cfg_fixed.settings().skew, fixed.aligner.align)]
+            announce = channel.partner.announce(taps, depth, main_tap=FFE_MAIN)
         if loop.DATA in entered and T >= entered[loop.DATA] + args.data_windows:
             break
         if args.progress and T % args.progress == args.progress - 1:
@@ -200,18 +206,38 @@ def coefficient_table(record, fixed_regs, real_taps, first, last):
         print(f"  {name:>10}: " + " ".join(f"{db(value):6.1f}" for value in power))
 
 
+def switch_rise(record, dfe_start, data_start, last):
+    """Error power of both models at the end of the DFE state and in data mode."""
+    before = np.arange(max(dfe_start, data_start - LAG - SPAN), data_start - LAG)
+    after = np.arange(max(data_start + SWITCH_SETTLE, last - LAG - SPAN), last - LAG)
+    names = ("bit-exact", "double precision")
+    for model in range(2):
+        levels = []
+        for index in (before, after):
+            error = record.values[STAGES.index("e"), model][:, index]
+            keep = record.qualify[model][:, index]
+            levels.append([db(np.mean(error[p, keep[p]] ** 2)) if keep[p].any() else np.nan
+                           for p in range(PAIRS)])
+        print(f"{names[model]} error, DFE state end / data mode (dB of soft units squared): "
+              + " | ".join(f"{a:5.1f} {b:5.1f}" for a, b in zip(*levels)))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--length", type=float, default=1.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--half-skew", action="store_true")
+    parser.add_argument("--zero-skew", action="store_true",
+                        help="every pair at the same delay, no spread")
     parser.add_argument("--precoder", choices=("fixed", "float"), default="fixed",
                         help="model whose exported DFE taps the partner precodes with")
     parser.add_argument("--windows", type=int, default=600_000)
     parser.add_argument("--data-windows", type=int, default=24_000)
     parser.add_argument("--progress", type=int, default=0)
     args = parser.parse_args()
+    if args.zero_skew and args.half_skew:
+        parser.error("--zero-skew and --half-skew exclude each other")
 
     record, entered, coefficients, last, channel = run(args)
     print(f"{args.length:g} m, seed {args.seed}, {last} windows, precoder taps from the "
@@ -237,6 +263,7 @@ def main():
     if loop.DATA not in entered:
         print("no data mode")
         return 1
+    switch_rise(record, entered[loop.DFE], entered[loop.DATA], last)
     first = entered[loop.DATA] + args.data_windows // 2
     stop = last - LAG
     snr = []

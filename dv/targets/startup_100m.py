@@ -17,6 +17,7 @@ MAX_SYMBOL_ERRORS = 0.05
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ppm", type=float, default=0.0, help="partner frequency offset")
     parser.add_argument("--writes", default="", help="register writes ADDR=VALUE,... before start")
     parser.add_argument("--skew-percent", type=float, default=1.5, help="pair length spread")
     parser.add_argument("--half-skew", action="store_true",
@@ -28,12 +29,13 @@ def main():
 
     cfg = loop.make_config(loop.parse_writes(args.writes))
     model = loop.make_model(args.kind, cfg)
-    channel = loop.new_channel(100, args.seed, skew_percent=args.skew_percent,
+    channel = loop.new_channel(100, args.seed, ppm=args.ppm, skew_percent=args.skew_percent,
                                half_skew=args.half_skew)
     link = loop.run_link(model, args.kind, channel, LIMIT + 1 + args.data,
                          data_windows=args.data, progress=50_000)
 
-    print(f"100 m start-up, seed {args.seed}, {args.kind} model, {link.seconds:.0f} s")
+    print(f"100 m start-up, seed {args.seed}, partner {args.ppm:+g} ppm, {args.kind} model, "
+          f"{link.seconds:.0f} s")
     entered = sorted(link.entered.items(), key=lambda item: item[1])
     for (state, first), following in zip(entered, entered[1:] + [(None, None)]):
         span = "" if following[1] is None else f"{following[1] - first:>9,}"

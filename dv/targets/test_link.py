@@ -3,6 +3,7 @@
 import numpy as np
 
 import closedloop as loop
+import jitter
 
 # Shortened phases, every step and loop gain at its reset value
 WRITES = (
@@ -31,3 +32,38 @@ def test_one_metre_start_up_follows_the_partner():
     assert (rates < MAX_SYMBOL_ERRORS).all(), (rates, offsets)
     snr = loop.slicer_snr(link, 64, SCORED)
     assert np.all(snr > MIN_SNR_DB), snr
+
+
+# Slave role with the partner 100 ppm fast. A quiet period of 5,000 windows would slide a
+# still phase by half a symbol.
+PPM = 100.0
+QUIET_WINDOWS = 5_000
+SLOPE_TOLERANCE_PPM = 5.0
+FREQ_LOCKED = 1 << 10
+
+
+def test_slave_link_follows_a_partner_100_ppm_fast():
+    cfg = loop.make_config(WRITES)
+    model = loop.make_model("fixed", cfg)
+    channel = loop.new_channel(1, seed=1, ppm=PPM)
+    limit = sum(value for _, value in WRITES) + 2_000 + DATA_WINDOWS
+    runner = loop.LinkRun(model, "fixed", channel, limit + QUIET_WINDOWS + 2 * DATA_WINDOWS)
+    link = runner.run(limit, data_windows=DATA_WINDOWS)
+
+    assert loop.DATA in link.entered, "no data mode"
+    rates, offsets = loop.symbol_errors(link, channel, SCORED)
+    assert (rates < MAX_SYMBOL_ERRORS).all(), (rates, offsets)
+    snr = loop.slicer_snr(link, 64, SCORED)
+    assert np.all(snr > MIN_SNR_DB), snr
+
+    # The recovered phase must run with the partner, which a faster partner makes fall
+    codes = link.phase[link.entered[loop.DATA]:runner.T]
+    unwrapped = np.unwrap(codes * (2 * np.pi / 1024)) * (1024 / (2 * np.pi))
+    slope_ppm = np.polyfit(np.arange(codes.size), unwrapped, 1)[0] / 1024 * 1e6
+    assert abs(slope_ppm + PPM) < SLOPE_TOLERANCE_PPM, slope_ppm
+    assert cfg.read(loop.regs.STATUS) & FREQ_LOCKED, "the loop never reached its last gear"
+
+    # Quiet and refresh, then the decisions must still follow
+    event = jitter.quiet_and_refresh(runner, QUIET_WINDOWS, after=DATA_WINDOWS + 1_000)
+    assert event["held"] and event["state"] == loop.DATA, event
+    assert event["errors"] < MAX_SYMBOL_ERRORS, event
