@@ -1,18 +1,25 @@
-# The deskew proof with backward-realignment placeholders and second reads:
-# every entry, placeholders included, leaves once and in order, and a second
-# read follows exactly when a read leaves depth + 2 entries. The FIFO is built
-# for a largest depth of 2 (4 entries) and checked for 18 cycles, enough to
-# fill and wrap it, because the full size does not finish within minutes.
+# The deskew proof with backward-realignment placeholders and second reads, at
+# full size (largest depth 14, 16 entries): every entry, placeholders included,
+# leaves once and in order, and a second read follows exactly when a read
+# leaves depth + 2 entries. k-induction at depth 3 with the invariants of the
+# harness. The cover task reaches a read at the largest depth, a placeholder
+# read and a second read.
 # Run from this folder: sby -f deskew_realign.sby
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 18
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -G MaxDepth=2 --top lor_afe_deskew_formal lor_pkg.sv lor_afe_deskew.sv lor_afe_deskew_formal.sv
+read_slang --top lor_afe_deskew_formal lor_pkg.sv lor_afe_deskew.sv lor_afe_deskew_formal.sv
 prep -top lor_afe_deskew_formal
 
 [files]

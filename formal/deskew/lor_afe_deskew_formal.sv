@@ -2,7 +2,7 @@
 module lor_afe_deskew_formal
   import lor_pkg::*;
 #(
-    parameter int unsigned MaxDepth = SkewMax,
+    parameter int unsigned MaxDepth = DeskewDepthMax,
     parameter bit Realign = 1'b1
 ) (
     input logic clk_i,
@@ -12,15 +12,17 @@ module lor_afe_deskew_formal
     /* verilator lint_on SYNCASYNCNET */
     input logic write_i,
     input logic placeholder_i,
-    input logic [SkewW-1:0] depth_i,
+    input logic [DeskewDepthW-1:0] depth_i,
     input logic align_i,
     input logic others_ready_i,
     input logic others_surplus_i
 );
 
-  localparam int unsigned SeqW = 4;
-  localparam int unsigned DataW = SeqW + 1;
+  // Sequence numbers tell a full FIFO from an empty one
   localparam int unsigned Entries = MaxDepth + 2;
+  localparam int unsigned SeqW = $clog2(Entries) + 1;
+  localparam int unsigned DataW = SeqW + 1;
+  localparam int unsigned CountW = DeskewCountW;
   localparam logic [DataW-1:0] Placeholder = {1'b1, SeqW'(0)};
 
   // Start in reset
@@ -71,7 +73,7 @@ module lor_afe_deskew_formal
   assign window_edge = slot_q == SlotEdge;
 
   // Window-held controls change only in the first cycle of a window
-  logic [SkewW-1:0] depth_q;
+  logic [DeskewDepthW-1:0] depth_q;
   logic align_q;
   logic others_ready_q;
   logic others_surplus_q;
@@ -94,7 +96,7 @@ module lor_afe_deskew_formal
   assign window_first = second_slot || (sample && !after_second_q);
 
   always @(*) begin
-    assume (depth_i <= SkewW'(MaxDepth));
+    assume (depth_i <= DeskewDepthW'(MaxDepth));
     if (!Realign) begin
       assume (!placeholder_i && !others_surplus_i);
     end
@@ -113,9 +115,9 @@ module lor_afe_deskew_formal
   logic ready;
   logic surplus;
   logic [DataW-1:0] head;
-  logic [SkewW-1:0] fill;
-  logic [SkewW-1:0] count;
-  logic [SkewW:0] count_next;
+  logic [CountW-1:0] fill;
+  logic [CountW-1:0] count;
+  logic [CountW:0] count_next;
   logic read;
   logic read_second;
   logic [DataW-1:0] write_data;
@@ -155,30 +157,29 @@ module lor_afe_deskew_formal
   // The environment never overflows the spare entry
   always @(*) begin
     if (window_edge) begin
-      assume (count_next <= (SkewW + 1)'(Entries));
+      assume (count_next <= (CountW + 1)'(Entries));
     end
   end
 
   // Reference: the sequence number at the head, the written history and the
-  // numbers that went to placeholders. Aligning moves the head to the newest
-  // depth + 1 entries of the history.
+  // numbers that went to placeholders. The head starts at the first write, and
+  // aligning moves it to the newest depth + 1 entries of the history.
   logic [SeqW-1:0] head_q;
-  logic head_valid_q;
-  logic [SkewW-1:0] history_q;
+  logic [CountW-1:0] history_q;
   logic [(1<<SeqW)-1:0] held_q;
-  logic [SkewW-1:0] aligned_count;
+  logic [CountW-1:0] aligned_count;
   logic [SeqW-1:0] head_seq;
   logic [SeqW-1:0] unread;
   logic [DataW-1:0] head_expected;
   logic [1:0] written;
-  logic [SkewW:0] history_sum;
+  logic [CountW:0] history_sum;
 
-  assign aligned_count = (history_q > depth_i) ? depth_i + 1'b1 : history_q;
+  assign aligned_count = (history_q > CountW'(depth_i)) ? CountW'(depth_i) + 1'b1 : history_q;
   assign head_seq = align_i ? write_seq_q - SeqW'(aligned_count) : head_q;
   assign unread = write_seq_q - head_seq;
   assign head_expected = held_q[head_seq] ? Placeholder : {1'b0, head_seq};
   assign written = 2'(write_i) + 2'(placeholder_i);
-  assign history_sum = {1'b0, history_q} + (SkewW + 1)'(written);
+  assign history_sum = {1'b0, history_q} + (CountW + 1)'(written);
 
   // A second read is due when a read leaves depth + 2 or more unread entries
   logic [SeqW:0] unread_after;
@@ -192,27 +193,23 @@ module lor_afe_deskew_formal
       history_q <= '0;
       held_q <= '0;
       head_q <= '0;
-      head_valid_q <= 1'b0;
     end else if (window_edge) begin
       write_seq_q <= write_seq_q + SeqW'(written);
-      history_q   <= (history_sum > (SkewW + 1)'(Entries)) ? SkewW'(Entries) : SkewW'(history_sum);
+      history_q <= (history_sum > (CountW + 1)'(Entries)) ? CountW'(Entries) : CountW'(history_sum);
       if (placeholder_i) begin
         held_q[write_seq_q] <= 1'b1;
       end
       if (write_i) begin
         held_q[placeholder_i?write_seq_q+1'b1 : write_seq_q] <= 1'b0;
       end
-      if (align_i || head_valid_q) begin
-        head_q <= read ? head_seq + 1'b1 : head_seq;
-        head_valid_q <= 1'b1;
-      end
+      head_q <= read ? head_seq + 1'b1 : head_seq;
     end else if (read_second) begin
       head_q <= head_q + 1'b1;
     end
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni && started_q && window_edge && (align_i || head_valid_q)) begin
+    if (rst_ni && started_q && window_edge) begin
       // Reads return every written entry once and in order, placeholders
       // included, and an aligned read returns the entry that is exactly the
       // depth old
@@ -231,11 +228,11 @@ module lor_afe_deskew_formal
 
     // The second read takes the next entry, and a surplus means at least
     // depth + 2 unread entries after the edge
-    if (rst_ni && started_q && second_slot && head_valid_q) begin
+    if (rst_ni && started_q && second_slot) begin
       assert (surplus);
       if (read_second) begin
         assert (head == (held_q[head_q] ? Placeholder : {1'b0, head_q}));
-        assert (fill >= SkewW'(write_seq_q - head_q));
+        assert (fill >= CountW'(SeqW'(write_seq_q - head_q)));
       end
     end
 
@@ -243,6 +240,64 @@ module lor_afe_deskew_formal
     if (Realign && rst_ni && started_q && sample && !after_second_q && read_q) begin
       assert (!surplus);
     end
+  end
+
+  // Induction invariants. The write pointer follows the sequence number, every
+  // written entry still holds its own number or the placeholder, and the
+  // unread count is the reference's. The registered head, ready and surplus
+  // are rebuilt in every window, so the induction depth covers them.
+  localparam int unsigned PtrW = $clog2(Entries);
+  localparam int unsigned SeqSpan = 1 << SeqW;
+
+  logic [SeqW-1:0] unread_ref;
+
+  assign unread_ref = write_seq_q - head_q;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && started_q) begin
+      assert (slot_q != slot_e'(2'd3));
+      assert (u_deskew.fill_q == history_q);
+      assert (history_q <= CountW'(Entries));
+      assert (u_deskew.write_ptr_q == PtrW'(32'(write_seq_q) % Entries));
+      assert (u_deskew.count_q <= u_deskew.fill_q);
+      assert (u_deskew.count_q == CountW'(unread_ref));
+    end
+  end
+
+  for (genvar age = 1; age <= Entries; age++) begin : g_entry_age
+    logic [SeqW-1:0] seq;
+    logic [PtrW-1:0] ptr;
+
+    assign seq = write_seq_q - SeqW'(age);
+    assign ptr = PtrW'((32'(u_deskew.write_ptr_q) + Entries - age) % Entries);
+
+    always @(posedge clk_i) begin
+      if (rst_ni && started_q && history_q >= CountW'(age)) begin
+        assert (u_deskew.entry_q[ptr] == (held_q[seq] ? Placeholder : {1'b0, seq}));
+      end
+    end
+  end
+
+  // A read at the largest depth, and with realignments a placeholder read and
+  // a second read, are reachable
+  always @(posedge clk_i) begin
+    if (rst_ni && started_q) begin
+      cover (window_edge && read && depth_i == DeskewDepthW'(MaxDepth));
+    end
+  end
+
+  if (Realign) begin : g_realign_cover
+    always @(posedge clk_i) begin
+      if (rst_ni && started_q) begin
+        cover (window_edge && read && head == Placeholder);
+        cover (read_second);
+      end
+    end
+  end
+
+  // The pointer invariant needs whole turns of the sequence number
+  if (SeqSpan % Entries != 0) begin : g_entries_check
+    $error("deskew proof needs Entries to divide 2**SeqW");
   end
 
 endmodule
