@@ -8,9 +8,18 @@ from pathlib import Path
 
 
 def unit_of(pin):
-    """The instance of lor_top that holds a pin, or the top for ports and glue."""
+    """The instance of lor_top that holds a pin, or the top for ports and glue.
+
+    Small units that the flow flattens keep their instance name as a prefix
+    before a dot (u_align.dwell_q[3]), so those count as their unit too.
+    """
     head, _, rest = pin.partition("/")
-    return head if rest and head.startswith("u_") else "lor_top"
+    if not head.startswith("u_"):
+        return "lor_top"
+    flat, dot, _ = head.partition(".")
+    if dot:
+        return flat
+    return head if rest else "lor_top"
 
 
 def read_paths(text):

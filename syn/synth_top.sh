@@ -16,7 +16,7 @@ done
 # Synthesis
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \
   LOR_REPO="$repo" LOR_SOURCES="$sources" LOR_DEFINES="" \
-  WORK_HOME="$out" NUM_CORES="$(nproc)" synth
+  WORK_HOME="$out" NUM_CORES="${NUM_CORES:-2}" synth
 
 stat_report=$(find "$out/reports" -name 'synth_stat.txt' | head -n 1)
 netlist=$(find "$out/results" -name '1_2_yosys.v' | head -n 1)
