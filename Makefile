@@ -12,19 +12,34 @@ WAIVERS := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --top-module lor_top $(WAIVERS)
 PYTEST := $(PYTHON) -m pytest -q -p no:cacheprovider -m "not slow"
 
-# Test groups run side by side, each with its own build folder. The two
-# top-level groups split dv/tests by a keyword and its negation, so together
-# they select every test there, and each builds its own lor_top.
-TEST_GROUPS := model unit-a unit-b top-a top-b
+# Test groups run side by side, each with its own build folder. The top-level
+# groups split dv/tests by keyword, the last one takes every case that no other
+# group names, and each builds its own lor_top.
+TOP_GROUPS := top-a top-b top-c top-d top-e top-f top-g top-h
+TEST_GROUPS := model unit-a unit-b $(TOP_GROUPS)
 GROUP_model := dv/model dv/targets
 GROUP_unit-a := dv/unit/ec dv/unit/lms dv/unit/booth
 GROUP_unit-b := dv/unit/csr dv/unit/front dv/unit/slicer dv/unit/ffe
-GROUP_top-a := dv/tests -k "random_closed_loop or test_master"
-GROUP_top-b := dv/tests -k "not random_closed_loop and not test_master"
-TEST_DIRS := $(filter dv/%,$(foreach group,$(TEST_GROUPS),$(GROUP_$(group))))
+TOP_KEYS_a := random_closed_loop and (1 or 2)
+TOP_KEYS_b := random_closed_loop and (3 or 4)
+TOP_KEYS_c := pair_skew or quiet_after_drift or interrupts or self_check
+TOP_KEYS_d := modulo_wrap or steady_code
+TOP_KEYS_e := registers or resets or hold_search or startup_restart
+TOP_KEYS_g := cross_both_ways or two_backward or frozen_round_trip or skewed_swap
+TOP_KEYS_h := path_length or blocked_edge or blocked_startup
+GROUP_top-a := dv/tests -k "$(TOP_KEYS_a)"
+GROUP_top-b := dv/tests -k "$(TOP_KEYS_b)"
+GROUP_top-c := dv/tests -k "$(TOP_KEYS_c)"
+GROUP_top-d := dv/tests -k "$(TOP_KEYS_d)"
+GROUP_top-e := dv/tests -k "$(TOP_KEYS_e)"
+GROUP_top-g := dv/tests -k "$(TOP_KEYS_g)"
+GROUP_top-h := dv/tests -k "$(TOP_KEYS_h)"
+GROUP_top-f := dv/tests -k "not ($(TOP_KEYS_a) or $(TOP_KEYS_b) or $(TOP_KEYS_c) or $(TOP_KEYS_d) \
+  or $(TOP_KEYS_e) or $(TOP_KEYS_g) or $(TOP_KEYS_h))"
+TEST_DIRS := $(sort $(filter dv/%,$(foreach group,$(TEST_GROUPS),$(GROUP_$(group)))))
 
 .PHONY: all lint lint-full lint-reduced lint-checkers lint-slang lint-tables elab elab-full elab-reduced \
-        test $(addprefix test-,$(TEST_GROUPS)) test-ungrouped test-full synth targets formal \
+        test $(addprefix test-,$(TEST_GROUPS)) test-ungrouped top-build test-full synth pnr targets formal \
         mutants mutants-unit mutants-top coverage clean
 
 all: lint elab test
@@ -70,11 +85,25 @@ test: $(addprefix test-,$(TEST_GROUPS)) test-ungrouped
 $(addprefix test-,$(TEST_GROUPS)): test-%:
 	LOR_BUILD=$(LOR_BUILD)/$* $(PYTEST) $(GROUP_$*)
 
+# Side by side from a cold ccache every top-level group would compile all of
+# lor_top, so one build runs first (with the scoreboard self check) and the
+# groups' own builds then find their objects in ccache
+$(addprefix test-,$(TOP_GROUPS)): top-build
+
+top-build:
+	LOR_BUILD=$(LOR_BUILD)/top-build $(PYTEST) dv/tests/test_top.py -k self_check
+
 # A test folder outside every group would be skipped silently, so collecting
-# anything here fails (pytest exits 5 when nothing is collected)
+# anything here fails (pytest exits 5 when nothing is collected). The top-level
+# groups must also take every case of dv/tests exactly once.
 test-ungrouped:
 	@status=0; $(PYTEST) --collect-only dv $(addprefix --ignore=,$(TEST_DIRS)) >/dev/null || status=$$?; \
 	  [ $$status -eq 5 ] || { echo "test: tests outside the groups of the Makefile (pytest $$status)"; exit 1; }
+	@all=$$($(PYTEST) --collect-only dv/tests | grep '::' | sort); \
+	  grouped=$$({ $(foreach group,$(TOP_GROUPS),$(PYTEST) --collect-only $(GROUP_$(group)) | grep '::';) } | sort); \
+	  [ -n "$$all" ] && [ "$$all" = "$$grouped" ] || \
+	  { echo "test: dv/tests cases outside the top-level groups or in two of them"; \
+	    diff <(echo "$$all") <(echo "$$grouped"); exit 1; }
 
 # Full-size runs that are too long for every landing
 test-full:
@@ -83,6 +112,17 @@ test-full:
 synth:
 	mkdir -p $(BUILD)/synth
 	syn/synth_top.sh $(BUILD)/synth
+
+# Layout of the reduced size by default (LOR_SIZE=full for the whole block)
+pnr:
+	mkdir -p $(BUILD)/pnr
+	syn/pnr.sh $(BUILD)/pnr
+
+# Both netlists of a finished pnr run of LOR_UNIT in Icarus with the ASAP7
+# cell models (lor_seq by default)
+.PHONY: gates
+gates:
+	$(PYTHON) syn/gates.py $(BUILD)/pnr --build $(BUILD)/gates
 
 targets:
 	$(PYTHON) dv/targets/startup_100m.py
@@ -112,9 +152,14 @@ mutants-top:
 
 # The test groups other than the model, each in its own process and built once
 # with coverage, so a pass here also passes those groups of make test
+# The functional bins of the top-level bench follow the line and branch report,
+# and they are printed also when that report fails
 coverage:
-	scripts/coverage.sh $(BUILD)/coverage \
-	  $(foreach group,$(filter-out model,$(TEST_GROUPS)),'$(group):$(GROUP_$(group))')
+	@status=0; scripts/coverage.sh $(BUILD)/coverage \
+	  $(foreach group,$(filter-out model,$(TEST_GROUPS)),'$(group):$(GROUP_$(group))') || status=$$?; \
+	  $(PYTHON) dv/tb/functional_report.py $(BUILD)/coverage/data \
+	    --out $(BUILD)/coverage/report/functional.txt || status=1; \
+	  exit $$status
 
 clean:
 	rm -rf $(BUILD)

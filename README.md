@@ -12,11 +12,12 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
 ```
              +-----------+   est   +-------------------------------+
  TX words -->| lor_afe_if|-------->| lor_ec (4 x 224)               |
-             | tx lines  |-------->| lor_next (12 x 48)             |--+
-             |           |         +-------------------------------+  |
+             | buffers,  |-------->| lor_next (12 x 48)             |--+
+             | tx lines  |         +-------------------------------+  |
+             |           |                                            |
  ADC ------->| capture   |--adc--> lor_rxfront: junction, gain, AGC, BLW, clip
              |           |                         |
-             |           |                      lor_ffe (4 x 16, main tap 4)
+             |           |                      lor_ffe (4 x 16, main tap 4) <-- lor_align
              |           |                         |
              | deskew,   |<-- soft, dec ----- lor_slicer (residual, PAM-2 + DFE, PAM-16 modulo)
  PCS <-------| map, pol  |                         | error, qualify
@@ -32,7 +33,8 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
 
 - Four echo cancellers of 224 taps (32 head taps at 18 bits, 192 tail taps
   at 12 bits) and twelve NEXT cancellers of 48 taps at 14 bits, on three-way
-  time-shared Booth multiply lanes with exact carry-save trees.
+  time-shared Booth multiply lanes with exact carry-save trees. One Booth
+  multiplier module serves the cancellers, the FFE and the slicer rebuild.
 - Summing junction at full precision, a 20-bit digital gain after
   cancellation into a 13-bit FFE input with three fraction bits, AGC,
   baseline-wander loop and clip detection with a qualify hold.
@@ -40,31 +42,45 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
   pinned on the timing reference pair, training DFE with look-ahead, PAM-16
   modulo slicer and the rebuild of the channel symbols for the data-mode
   loops.
+- Per-pair symbol alignment: a pair other than the reference pair that is
+  sampled near half a symbol off moves its FFE (and DFE) by one tap and its
+  deskew depth by one symbol once the reference loop has settled, checked
+  with hysteresis until the DFE starts and reported in `ALIGN`. The check is
+  off at reset (`ALIGN_CTRL.ENABLE`, see the known issues).
 - One LMS engine with 128 multiply lanes and 8 DFE lanes, every tap updated
   once every four symbols, 8 guard bits per coefficient, leak toward zero,
   canceller steps normalized by the pair's digital gain.
 - Timing loop on the reference pair that places the first precursor at a
   programmable fraction of the cursor, with a second-order loop that is held
-  until the reference pair trains and steps by half a symbol when it cannot.
-  In data mode the detector takes the slicer's unreduced decision, so a
-  feedback filter that is not minimum phase cannot derail it.
-- Master role: a slew-limited output follower with deadband, crossing
-  hysteresis and an integrator held after acquisition, and glitch-free
-  realignment when the phase crosses a symbol boundary. All sixteen
-  cancellers shift by one tap with guard copies that a crossing straight back
-  restores (within 1,023 enabled windows), adaptation pauses around the
-  shift, the FFE closes a skipped symbol behind its main tap, and the output
-  side turns a duplicate into a bubble and a lost symbol into an erasure
-  placeholder that a second valid pulse drains.
+  until the reference pair trains and flips by half a symbol when it cannot.
+  In the slave role the integrator turns the phase in every window of every
+  state (a flywheel through quiet, refresh and retrains). The loop can
+  acquire with wide gains and narrow in gears (`TED_GEAR`, `FREQ_LOCKED`),
+  which are off at reset.
+- Master role: a slew-limited output follower with deadband, a crossing
+  hysteresis against a crossing straight back and an integrator held after
+  acquisition. A crossing of the symbol boundary moves the four transmit
+  delay lines by one symbol (hold, or advance two places from a four-word
+  look-ahead buffer) instead of any
+  coefficient, within a line offset of -2 to +2. A crossing that would leave
+  that range is blocked with a status bit and an interrupt, and restarts the
+  start-up before data. The FFE closes a skipped symbol behind its main tap,
+  and the output side turns a duplicate into a bubble and a lost symbol into
+  an erasure placeholder that a second valid pulse drains.
 - Start-up sequencer whose phases end on convergence or at their maximum
-  duration, a restart from AGC with cleared coefficients when the export check
-  fails, quiet and refresh, and a retrain on a persistent MSE alarm.
+  duration (the FFE, NEXT and DFE thresholds reset to the levels of a
+  converged short link), a restart from AGC with cleared coefficients when
+  the settled export check fails, quiet and refresh, and a retrain on a
+  persistent MSE alarm.
 - Monitor with MSE, SNR in dB, impulse counters and cable diagnostics that
-  stream the echo taps of both banks past one comparator.
+  stream the echo taps of both banks past one comparator and add the line
+  offset to the distance.
 - DFE taps with two fraction bits below the soft unit, so the exported
   precoder taps do not cost the data-mode SNR a whole-unit floor.
-- APB4 registers with nine interrupt sources, a coefficient window that reads
-  and writes every tap without tearing it, and a C header (`sw/lor_regs.h`).
+- APB4 registers with ten interrupt sources, a coefficient window that reads
+  and writes every tap without tearing it (a write waits a round only for a
+  line move or an alignment move of its own taps), and a C header
+  (`sw/lor_regs.h`).
 
 ## Layout
 
@@ -107,90 +123,172 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 | `make test` | Model tests, unit benches, the link check and the reduced top-level tests, in parallel groups |
 | `make test-full` | Full-size top-level runs and the long start-ups (marked slow) |
 | `make targets` | Start-up, SNR and jitter targets on the model |
-| `make formal` | SymbiYosys proofs |
+| `make formal` | SymbiYosys proofs, every task (prove and cover) in its own process. `FORMAL_JOBS=n` runs at most n at once |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (`mutants-unit` and `mutants-top` are subsets) |
 | `make coverage` | Line and branch coverage of `rtl/` from the unit benches and reduced top-level tests |
 | `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, area per unit and OpenSTA setup slack at the slow corner |
+| `make pnr` | Layout of the reduced size with the OpenROAD flow on ASAP7 (`LOR_SIZE=full` for the whole block, `LOR_UNIT` for one unit), then area, utilization, setup and hold slack at both corners, power, unrouted nets and the DRC count |
+| `make gates` | The synthesized and routed netlists of a laid-out unit in Icarus from X: every control output known after reset, and one bench test |
 
 ## CI wall time
 
-`.ci/run` prints the time at which each step ends. The last run, on the RTL
-of this landing from a fresh clone with an empty HOME and `CI=true`, passed
-every step in 2,476 s (41.3 minutes) while a full-size synthesis
-shared the machine: lint and elaboration ended at 415 s, the model tests (301
-passed) at 870 s, the proofs at 961 s (readback 620 s, deskew 953 s, deskew
-with realignments 156 s, LMS visit 110 s), the mutants at 1,004 s and the
-test groups at 2,476 s. The two top-level groups took 29.4 and 34.3 minutes, against 25.0 minutes for the longer one on an unshared machine before. The run used 10,330 s of processor
-time, so a machine with two cores needs at least 86 minutes. CI has not
-been run on such a machine. The run before this landing, on an unshared
-machine, took 1,660 s.
+`.ci/run` prints the time at which each step ends. Two runs were made on this
+landing from a fresh clone with an empty HOME and `CI=true`, both on the
+shared machine. The first, on an intermediate commit while a coverage run and
+model target runs were also going, ended lint and elaboration at 740 s, the
+seven proof tasks at 802 s and the mutants at 1,303 s (28 of 30 killed, the two
+waived rows survived). Its unit-bench group then showed that the register
+block still reset `ALIGN_CTRL` with the check on, against the model, so it was
+stopped and the fix committed. The second, on the landed code, had ended
+lint and elaboration at 1,187 s (with the first build of the reduced
+`lor_top` and the proofs beside it) when this page was last written. All
+seven proof tasks of that run passed (readback prove 156 s and cover 210 s,
+LMS visit 169 s, deskew tasks 15 to 29 s), the first `lor_top` build
+passed at 1,395 s and the mutants ended at 1,612 s (28 of 30 killed, the two
+waived rows survived). Its model tests and test groups had not ended at
+1,890 s, when this page was last written. The
+30-minute figure is therefore not shown for this landing. The previous
+landing's run took 1,074 s. CI has not been run on a machine with two cores.
 
 ## Measured results
 
 Figures were taken on this repository's machine (8 cores, shared with other
 builds while they ran), so wall times are upper bounds. The SNR figures are
-for channel seed 1 with the default pair spread and the register reset values.
+for channel seed 1 with the register reset values. Every link figure comes
+from the bit-exact model unless it says otherwise, and `dv/targets/README.rst`
+gives each run's command and state of the code.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Link budget: SNR the structure can reach at the timing loop's settling phase (`TARGET` 8), worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.5 dB at 1, 30 and 100 m (47.5, 43.5 and 34.9 dB with a half-symbol skew) | `dv/targets/bound.py --target 8` |
-| Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met: 48.12 against 51.96 dB at 1 m (3.84 dB apart, pairs 1 to 3 about 49 against 57 dB), 34.85 against 35.76 dB at 30 m (0.90 dB apart) and 30.97 against 31.77 dB at 100 m (0.80 dB apart). Data mode is held in both models at every length. At 100 m pairs 0 and 3 are under the 31.1 dB need (29.28 and 29.59 dB bit-exact) | `make targets` (`snr.py --seeds 1`) |
-| Start-up to data mode, 100 m, bit-exact model | at most 400,000 symbols with the decisions following the partner | PASS: data state at 328,195 symbols, symbol errors 0.40, 0, 0 and 0.20 % per pair over the first 4,000 data symbols, and data mode then held | `make targets` (`startup_100m.py`) |
-| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms | not met: the link is lost at both offsets (symbol errors up to 92 and 93 %), so the 0.0013 and 0.0104 UI rms over 40,000 windows describe a lost link | `make targets` (`jitter.py`) |
-| Long data-mode run, 30 m, bit-exact model | phase, integrator, gains and FFE taps bounded, link held | PASS: 200,001 data windows, every figure under half of its limit (largest FFE register 287,902 of 2,097,152), symbol errors 0, 0, 0 and 0.00004 % | `dv/targets/long_run.py` |
-| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | not met: at 100 m pair 3 is lost before the step and every pair after a +0.31 UI step. At 30 m a +0.417 UI step costs 11 to 13 dB and the link does not recover | `dv/targets/master_100m.py` (`--length 30`) |
-| Closed-loop link at 1 m, shortened phases, bit-exact model | every pair follows the partner | PASS, every pair under 5 % symbol errors and above 30 dB | `make test` (`dv/targets/test_link.py`) |
-| Bit-exact match, reduced size, top-level tests | every output, every symbol | every reduced top-level test of `make test` passes (28 in the two top-level groups), among them the master-role cases steady code and two forward realignments with the hold step, the shortest start-up and restarts inside a clear round. The slow case `working_link` brings up a master-role link on 1 m and follows a far-end step (1,136 s). The five crossing cases stay marked slow and expected to fail (known issues) | `make test`, `make test-full` |
-| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | not re-run on this landing, whose area rework changed the lanes of the cancellers, LMS engine, FFE and slicer | `make test-full` |
+| Link budget: SNR the structure can reach at the timing loop's settling phase, worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.1 dB at 1, 30 and 100 m (47.5, 43.5 and 34.7 dB with a half-symbol skew), with the AFE latency of 5 symbols and the spans at the nominal line offset | `dv/targets/bound.py --target 8` |
+| Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met, miss listed after the second attempt. Seed 1 on the models this landing started from: 50.67 against 51.80 dB at 1 m (1.13 dB apart), 39.31 against 40.23 dB at 30 m (0.92 dB apart), and at 100 m the bit-exact link was lost (24.05 against 29.78 dB) with the acquisition gears that this landing turned off at reset. Best figure at 1 m: 0.52 dB apart in a forked run with four DFE fraction bits and finer canceller tail and NEXT taps, which are not made. Seeds 2 and 3 not run, and not re-run with this landing's reset values | `snr.py --seeds 1`, `stages.py --length 1` |
+| Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values: data state at window 328,195, symbol errors 0.18 / 0 / 0 / 0.65 %, slicer SNR 28.90 / 32.17 / 33.56 / 28.08 dB. With the previous reset values (acquisition gears on, alignment check on) every pair was lost (79 to 84 %) | `startup_100m.py` |
+| Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with this landing's reset values: 100 m PASS at -100 ppm (at most 1.9 % symbol errors at the end of the hold) and FAIL at +100 ppm (pair 3 lost, restart, no data within 400,000 windows). 1 m: PASS at +100 ppm in the CI link check, FAIL at -100 ppm (93 %, trend +106 ppm, with the gears off). 30 m: FAIL at -100 ppm (93 %, trend +82 ppm), +100 ppm not re-run. Seeds 2 and 3 not run | `jitter.py --lengths 1,30,100 --ppm`, `test_link.py` |
+| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | -100 ppm with this landing's reset values: PASS, 0.00117 UI rms with a trend of +100.03 ppm. +100 ppm: no data state with the reset values. The previous landing's runs with the gears on gave 0.00106 UI rms and -100.00 ppm at +100 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
+| Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows: PASS on the previous landing (the phase moved 0.004 UI, 0.88 % errors after refresh). Retrain with the full phase durations: PASS (at most 0.05 % errors, but the retrain takes 320,000 windows). Retrain with the shortened phases of the script: FAIL (91.7 %), located: the residual-mode echo state pulls the echo canceller back to the far-end level. Not re-run with this landing's reset values | `jitter.py --ppm 100 --events` |
+| Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with `ALIGN_CTRL.ENABLE` set (off at reset): 1 m FAIL, pairs 1 to 3 move and hold data mode with no errors but reach 46.68 / 41.81 / 41.76 / 42.41 dB against needs of 45.7 / 45.4 / 45.5 / 35.9 dB. 30 m FAIL by 0.1 dB on pair 3 (40.88 against 41.0, no move). 100 m PASS (no move). Seed 1 and the bit-exact model only. At the reset value the half-symbol pairs do not move and lose the partner at 1 m | `snr.py --half-skew --against-bound --models fixed` |
+| Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
+| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 30 m, far-end drift of one code every 1,024 windows: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
+| Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-59.5 and -60.7 dB). 100 m: not met, -30.7 to -37.0 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
+| Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with this landing's reset values (261 s) | `make test` (`dv/targets/test_link.py`) |
+| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU), and the slow slave-role case at +100 ppm matched through a start-up and two code wraps in data | `make test`, `make test-full` |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the RTL this landing started from (transmit-line realignment, per-pair alignment, slave-role gears): both runs matched the model on every output, 100 m in 9,627 s and the 10 m start-up in 8,542 s, each with its full-size build, on the loaded machine. Not re-run on this landing's changes to `lor_lms`, `lor_ted`, `lor_seq`, `lor_slicer` and `lor_csr` (known issues) | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
-| Formal: coefficient readback atomicity and write ownership, with realignments | proof | PASS, bounded at depth 15, which does not reach every request-to-slot offset (depth 19 would) | `make formal` (`coef_readback`) |
-| Formal: deskew FIFO order and depth | proof | PASS, bounded at 30 cycles, full size, no realignments | `make formal` (`deskew`) |
-| Formal: deskew FIFO with placeholders and second reads | proof | PASS, bounded at 18 cycles with the FIFO built for a largest depth of 2 | `make formal` (`deskew_realign`) |
-| Mutants | 30 rows, at most 2 waived | 28 of 30 killed, M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
-| Coverage of `rtl/` | 90 % of lines and branches | 99.5 % of lines (1,837 of 1,847) and 99.0 % of branches (759 of 767) after the exclusions of `dv/coverage/exclusions.tsv` (86.2 % and 78.5 % before them), from 43 of the 45 runs of the four test groups. The run was made before the restore timer went into `lor_ted`, and its two failed runs (a dropped test entry and a model fault, both since fixed) are not counted | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | not met. `make synth` on the RTL this landing started from gave 0.1604 mm2 (per unit below), where the canceller shift and guard copies of the master role had added about 9,000 um2 to lor_ec and lor_next. The rework of this landing then took out, in unit synthesis (`syn/unit_synth.sh`), 6,107 um2 of lor_lms, 2,024 um2 of lor_ec and lor_next together and 707 um2 of lor_slicer, lor_ffe and lor_mon, while the data-mode detector added 296 um2 to lor_ted, which puts this landing near 0.152 mm2. That is an estimate: a `make synth` of this landing's RTL (before the restore timer) was started and had not finished when the landing closed | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | met on the `make synth` run above: worst +43.2 ps (APB read path from `paddr_i` to `prdata_o`), worst inside a unit `lor_lms` at +161.1 ps. After the rework, unit synthesis gives lor_ec +235.7, lor_next +370.2, lor_slicer +380.1 and lor_ted +232.9 ps. The timing run of the reworked lor_lms did not finish, so its slack is not known | `make synth` |
-
-The target runs, the 100 m error budget and the register sets that were tried
-are described in `dv/targets/README.rst`.
+| Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
+| Formal: deskew FIFO order and depth | proof | PASS, k-induction at depth 3, full size (depths 0 to 14, 16 entries). The cover task reaches a read at depth 14 | `make formal` (`deskew`) |
+| Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
+| Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
+| Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,874 um2 (0.1419 mm2), per unit below, on the RTL this landing started from | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +1.0 ps (slot counter of `lor_afe_if` into the echo canceller trees), per unit below. `lor_rxfront` +518.4 ps here, against -22.1 ps in unit synthesis (`syn/unit_synth.sh`, unplaced, its `resid_q` flop driving the gain's Booth digit unbuffered) | `make synth` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-figures are for the RTL that this landing started from, with the master role,
-the timing-loop hold and the DFE fraction bits, before the area rework.
+run below is on the RTL this landing started from, with the transmit-line
+realignment and without this landing's changes to `lor_lms`, `lor_ted`,
+`lor_seq`, `lor_slicer` and `lor_csr` (the carry rule, the crossing
+hysteresis, the export settle, the switch window after a retrain and three
+reset values). It took 3 h 11 min on the shared machine
+(1,066,645 cells). The flow flattens `lor_align`, whose cells count under
+the glue of `lor_top`.
 
-| Unit | Area (um2) | Worst slack (ps) |
-| --- | --- | --- |
-| lor_ec | 50,394 | +475.4 |
-| lor_lms | 44,351 | +161.1 |
-| lor_next | 34,644 | +506.2 |
-| lor_slicer | 10,457 | +332.5 |
-| lor_afe_if | 7,268 | +559.4 |
-| lor_ffe | 5,944 | +404.7 |
-| lor_rxfront | 3,363 | +572.5 |
-| lor_mon | 2,049 | +325.6 |
-| lor_csr | 1,050 | +498.6 |
-| lor_ted | 505 | +627.9 |
-| lor_seq | 364 | +417.2 |
-| Total | 160,391 (0.1604 mm2) | +43.2 (top-level ports) |
+| Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
+| --- | --- | --- | --- |
+| lor_ec | 42,406 | 7,906 | +1.0 |
+| lor_lms | 36,859 | 8,614 | +330.6 |
+| lor_next | 29,502 | 6,411 | +169.9 |
+| lor_slicer | 10,181 | 2,375 | +314.7 |
+| lor_afe_if | 8,808 | 4,439 | +238.3 |
+| lor_ffe | 6,098 | 1,495 | +437.1 |
+| lor_rxfront | 3,341 | 730 | +518.4 |
+| lor_mon | 2,110 | 560 | +300.4 |
+| lor_csr | 1,092 | 577 | +783.8 |
+| lor_ted | 896 | 211 | +504.2 |
+| lor_seq | 363 | 52 | +407.9 |
+| lor_align and glue of lor_top | 218 | 54 | +450.0 (lor_align), +139.0 (top-level ports) |
+| Total | 141,874 (0.1419 mm2) | 33,422 | +1.0 |
+
+The worst paths start at the slot counter of `lor_afe_if` (`slot_q[1]`) and
+end in the last carry-save level of the echo canceller trees, +1.0 to +27.4
+ps over the twenty worst. They have no margin for placement, and no placed run
+of `lor_ec` has been made.
+
+### Layout
+
+`make pnr` runs the stock OpenROAD flow on ASAP7 from `syn/pnr.mk`, with the
+constraints of `syn/constraint.sdc`: a 1.667 ns clock, and every input and
+output other than clock and reset timed against it with a maximum delay of
+30 % of the period and a minimum delay of 20 ps. `LOR_SIZE` picks the reduced
+(default) or full size, and `LOR_UNIT` lays out one unit instead of `lor_top`
+(for example `LOR_UNIT=lor_align LOR_SIZE=full make pnr`). Each unit and size
+has its own folder under `$(BUILD)/pnr` (`lor_align_full` in the example).
+After synthesis `syn/pnr.sh` reads the cell count and stops above
+`LOR_PNR_MAX_CELLS` (60,000 by default), because about 60,000 ASAP7 cells
+take 18 GB in placement and routing and the machine has 24 GB. A small unit
+has more port bits than the die edge at 50 % utilization can hold, so the
+script lowers the core utilization until each port bit has 0.12 um of edge
+(`lor_align` with 923 port bits is placed at 34 %). After the last stage
+`syn/pnr_corners.tcl` times the routed design on its extracted parasitics at
+both corners and counts the signal nets that have two or more pins and no
+routed wire. `syn/pnr_report.py` prints area, utilization, setup and hold
+slack at WC and BC, power at both corners, the unrouted nets and the DRC
+count, which must agree with the router's last count. It fails when any of
+them is missing from the reports, and `make pnr` fails on a negative slack,
+an unrouted net or a DRC violation.
+
+Neither size of `lor_top` fits. `lor_ffe` maps to 41,048 cells in 5,620 um2,
+about 0.137 um2 per cell, so the 0.16 mm2 of the full block is about 1.2
+million cells. The reduced size shrinks only the cancellers and the LMS
+engine, which leaves roughly 0.06 mm2 or 430,000 cells. Both are estimates.
+The layout is therefore made unit by unit. Two units have been laid out to
+the end, every net routed with no DRC violation and no negative slack:
+
+| Unit | Size | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Power WC / BC (mW) | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lor_seq | reduced (the same RTL as full) | 3,267 | 950 | 424.0 | 57 % | +339.7 / +541.4 | +3.0 / +7.9 | 0.46 / 0.73 | 75 min |
+| lor_align | full | 1,885 | 923 | 255.0 | 39 % | +437.1 / +581.2 | +4.5 / +7.9 | 0.26 / 0.41 | 52 min |
+
+Detailed routing takes most of the time (58 of the 75 minutes of `lor_seq`
+and 34 of the 52 minutes of `lor_align` on the shared machine), so `lor_ffe` and the larger units were not started.
+The `lor_ffe` run of the previous landing passed floorplan (5,843 um2, 52 %,
++1.3 ps setup slack at WC) and was not finished.
+
+`make gates` simulates the netlists of a finished `make pnr` of `LOR_UNIT`
+(`lor_seq` by default) in Icarus, the synthesized `1_2_yosys.v` and the
+routed `6_final.v`, with the ASAP7 cell models read from the platform folder
+of the OpenROAD flow. Every flop starts at X. The first test asserts and
+releases reset before the first clock edge and checks that every control
+output is known in reset and for 24 cycles after it, and it fails if no
+output was unknown before reset. The second is the unit's own bench test
+(`start_up_walk` for `lor_seq`, 400 windows checked against the sequencer
+model). Both netlists of `lor_seq` pass both tests. Note that the reset check
+sees the outputs only. When the reset was removed from one of seven sampled
+flops of `lor_seq` in a copy of the netlist, the check caught the flop of the
+restart counter and missed six whose X never reaches an output.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| The data-mode SNR target is missed at every length and jitter is not met (figures above) | Three rounds of link work were made. The last one found why 100 m lost data mode (the rebuilt symbol behind a feedback filter that is not minimum phase, design review L-1) and now holds it, with the two models 0.8 dB apart at 100 m and 0.9 dB at 30 m. At 1 m the bit-exact model moved from 1.6 to 3.8 dB under the double-precision one with the new data-mode detector (pairs 1 to 3 at about 49 dB), not located. The 100 m error budget in `dv/targets/README.rst` puts most of the error in equalizer bias (FFE and DFE 2.4 to 4.0 dB above their least-squares solution) and echo beyond the 224 taps |
-| At 100 m pairs 0 and 3 stay under the 31.1 dB need, and pairs sampled half a symbol off the reference pair fail | Nothing in the structure picks each pair's better symbol alignment (review case R3-2). The slow test `test_link_after_full_startup[pair_skew_link]` fails for this reason: design and model agree in all 73,260 windows, but pairs 1 to 3 (2.5, 0.5 and 1.5 symbols of skew) reach only 24 dB and 52 to 55 % right decisions on 1 m |
-| The link is lost at +/-100 ppm | The hold keeps the timing loop still while the reference pair trains, so the phase slides with the partner's offset. `jitter.py` loses the link at both offsets |
-| The MSE thresholds of the convergence-driven phases and of the export check reset to 0 | No threshold set has been tuned, so the phases run on their timers |
-| No top-level test has taken the loop across a symbol boundary in data mode, or backward | Five of the master-role cases (`test_master`) steer the loop with far-end steps and stay marked slow and expected to fail. The slow case `working_link` gives them a working link on 1 m in about 22,000 windows, but there the loop does not follow a far-end step of a fifth of a symbol, and a forward crossing in the model restored stale guards and lost the link, which the restore timer (design review L-2) fixes in the model with a slow far-end ramp. The cases have not been rebuilt on those settings. The realignment rules are covered by the unit benches of the cancellers, LMS, slicer, FFE, output side and timing loop, by the model tests and by the deskew proof |
-| The master role does not hold the link through a far-end step at 30 or 100 m | See the master-role row above. The step is larger than the loop follows, and at 100 m pair 3 is lost before the step |
-| The full-size top-level runs were not re-run on this landing | The full-size top-level build did not finish on the loaded machine. The full-size unit benches of the echo and NEXT cancellers and of the LMS engine pass on the reworked lanes (`make test-full`, 4 tests, 819 s), every reduced top-level test passes, and the new LMS multiplier was compared with a*b for every 14 x 13 bit operand pair |
-| Standard-cell area is over 0.15 mm2 | Two rounds of area work were made: the LMS update stage in the previous landing and, in this one, the lanes of the LMS engine, cancellers, FFE and slicer. `make synth` measured 0.1604 mm2 on the RTL before this round, and unit synthesis puts the RTL of this landing near 0.152 mm2, still over. The largest growth is the realignment shift of every canceller tap (about 9,000 um2). Shifting the transmit-line read position instead of the coefficients would take most of it back, but changes the canceller structure and its review |
-| The readback proof is bounded at depth 15 and the deskew proof with realignments is built for a largest depth of 2 | Depth 19 and the full-size FIFO do not finish in CI time |
-| CI is over its half-hour aim on a shared machine, and coverage is not in CI | The last run took 41.3 minutes on a machine shared with a synthesis run, and the one before it 27.7 minutes on an unshared machine. The two top-level groups take most of it. Running the test groups with coverage builds instead of plain ones would cost about the same, but the coverage build of the reduced top level took 17 to 25 minutes on the loaded machine, so it was not put into CI untried. A machine with two cores has not been tried |
-| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation`. RESTARTS would need 786,000 windows, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test (the coverage misses) |
+| The slave role loses the link at -100 ppm on 1 and 30 m | The loop is released at a dip of the reference pair's MSE before the FFE has converged, and the detector's bias then wins (the loop runs to +106 to +167 ppm). A release dwell of 4,096 or 8,192 windows with a frequency search in 30.5 ppm steps was built and run: it held 1 m or 30 m at -100 ppm but never both, because at 1 m the FFE tracks a phase sliding tens of ppm and the loop locks on a wrong frequency with a low MSE, and the 8,192-window form failed the 1 m slave CI check, so it is not in the design (`dv/targets/README.rst`). A frequency estimate that does not go through the equalizer output is still needed |
+| The slave role loses pair 3 on the 100 m channel at +100 ppm with the reset values | With `TED_GEAR` 0 pair 3 never trains, the export check restarts the start-up and no data state comes within 400,000 windows (`jitter.py --lengths 100 --ppm 100,-100`). With the gears on, the previous reset value, the 100 m link passed at +100 ppm on the previous landing but every pair was lost at 0 ppm. At -100 ppm the 100 m link holds with the reset values. Seeds 2 and 3 not run |
+| The acquisition gears and the alignment check are off at reset | On the 100 m channel of seed 1 at 0 ppm the wide first gear turned the detector's bias into about -200 ppm and every pair was lost, and the alignment check moved pair 3, which needs no move, and lost it. With both off the start-up passes (`dv/targets/README.rst`, 100 m start-up and the reset values). Software can enable either, but no rule yet tells a 100 m pair from one half a symbol off |
+| Pairs half a symbol behind the reference pair lose the partner at 1 m with the reset values, and miss the SNR criterion with the check enabled | With `ALIGN_CTRL.ENABLE` set, pairs 1 to 3 move at 1 m and hold data mode, but pairs 1 and 2 reach 41.8 dB against 45.4 and 45.5 dB. Their DFE-state error is 11 to 13 dB above pair 0's, not located, and deciding right after the reference loop settles gains only 0.2 dB. At 30 m pair 3 misses by 0.1 dB with no move, and 100 m passes. Seed 1 and the bit-exact model only |
+| `test_link_after_full_startup[pair_skew_link]` fails and is marked expected to fail, and `test_align_depths` (slow) has not passed | In `pair_skew_link` the half-symbol pairs do not move in a 20,000-window FFE phase and follow the partner on 43, 44 and 40 % of the decisions. `test_align_depths` matched the model on every output in two runs, with pairs at `SKEW` 0 and 12 moving by -1 and following the partner, but its lane check used the depths written at the start, while the channel's deskew ends at 13 / 0 / 12 / 13. The check against the final deskew has not been run. No test in `make test` moves a pair at the top level |
+| The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
+| The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
+| The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
+| Most top-level crossing cases run without a working link | Seven crossing cases in `make test` drive the follower with a held reference-pair ADC word and no working link (`dv/tb/README.md`). Only `cross_both_ways_link` and `path_length_link` (slow) cross on a working link, once each way. Two crossings in the same direction on a working link, a block at +2 in data and a block at -2 before data are not reached at the top level |
+| With `DURATION_DFE` under 3 an alignment move can land in the export state, and with `DURATION_AGC` under 19 echo updates read regressors during the walk back after a restart (R5-4, R5-7) | The reset values keep both far away. A diagnostics search started during the walk back reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
+| A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
+| At 100 m the far end's echo tail reaches past the last echo tap at both line-offset limits | -30.7 to -37.0 dB against the 41.1 dB limit of the span check, and about -31.7 dB at nominal, so it is the span's length rather than the offset. `test_channel.py` marks that case expected to fail |
+| The full-size top-level runs and `make synth` are on the RTL this landing started from | Both full-size runs and the synthesis passed there. This landing then changed `lor_lms` (the carry rule), `lor_ted` (the crossing hysteresis), `lor_seq` (the settled export check), `lor_slicer` (the switch window after a retrain from data) and three reset values of `lor_csr`, and a full-size run takes over two hours on the shared machine, so none was repeated. The worst setup path has +1.0 ps before placement |
+| Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
+| Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
+| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation`, which was not re-run after the restart test changes. RESTARTS would need 786,000 windows, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
+| `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
-| `lor_ffe_booth` repeats the compressor chain of `lor_booth_mul` | The FFE and rebuild lanes need the product with its sign bias left in, which `lor_booth_mul` does not offer. One multiplier with a bias option would serve both |
-| `make pnr` not run | The release flow is not reached yet |
+| A depth change that a pair has not yet filled keeps every lane aligning in the design, while the specification and the model realign at once | The two differ only within about 15 windows of the first slicer symbol after a reset, which no test reaches |
+| `.ci/run` has not been timed to the end on this landing's code, nor on a machine with two cores | See CI wall time. Both runs of this landing shared the machine with other builds, and the second had not ended when this page was written |
