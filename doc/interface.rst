@@ -235,7 +235,7 @@ its value while ``PSEL`` is low.
      - DURATION_AGC
      - RW
      - 8192
-     - [19:0] windows
+     - [19:0] windows, at least 19 after a start-up restart
    * - 0x0018
      - DURATION_ECHO
      - RW

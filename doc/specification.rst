@@ -1117,7 +1117,18 @@ Each unit returns its loop state to the reset value on that signal:
      - window ``T + 6`` (first step)
 
 So the front end and the timing loop clear at the edge that ends the restart
-window, and the cancellers start again from a nominal line. The slicer needs nothing, because AGC is a residual-mode state. The
+window, and the cancellers start again from a nominal line.
+
+The AGC state that a restart window ``W`` begins lasts at least 19 windows
+(``RestartAgcWindows``), whatever ``DURATION_AGC`` holds. It ends at the
+first edge where ``count + 1 >= max(D, 19)``, with ``D`` the duration held in
+that window, and a later restart inside it starts the 19 windows again. The
+walk back moves the lines in windows ``W + 5`` and ``W + 6`` at most, and an
+echo or NEXT update read in the 13 windows from a move on takes its regressor
+from the moved line and its error from the old one (see Adaptation around a
+realignment), so the first echo update must be read no earlier than window
+``W + 19``. The AGC state entered from idle keeps its plain duration, because
+the line offset is then 0. The slicer needs nothing, because AGC is a residual-mode state. The
 MSE averages, the clip and impulse counters, ``RESTARTS``, the time base, the
 output side and the registers are kept.
 
