@@ -13,6 +13,10 @@ DIAG_TAP = 0x100
 DIAG_DISTANCE = 0x108
 LINE_BLOCK = 1 << 9
 AHEAD = 2
+# Realignment timing: the lines move in S = C + 4, and Q is low from S - 2 to S + 36 + M
+SHIFT_DELAY = 4
+FFE_MAIN = 4
+DEADBAND = 2
 TOP = 3 * 1024 - 1
 BOTTOM = (1 << 14) - 2 * 1024
 
@@ -114,6 +118,8 @@ def test_straight_back_returns_every_estimate(reduced):
     last = len(moved) - 4
     assert (moved[:S1] == kept[:S1]).all() and (moved[S2:last] == kept[S2:last]).all()
     assert (moved[S1:S2] != kept[S1:S2]).any(axis=1).all()
+    # One place back, so every estimate is the one the still line gives a word later
+    assert (moved[S1:S2] == kept[S1 + 1:S2 + 1]).all()
     moved, kept = steered.run.stream("nx", 4), still.run.stream("nx", 4)
     assert (moved[S2:last] == kept[S2:last]).all()
 
@@ -126,9 +132,14 @@ def test_move_at_the_shift_window_and_phase_register():
     for _ in range(10):
         steered.hold(1)
         phase.append((steered.window - 1, steered.model.cfg.read(PHASE)))
-    S = event.shift_window
+    # C is the first window that holds the wrapped code, and the lines move four windows later
+    codes = [out.phase_code for out in steered.run.out]
+    C = next(T for T in range(40, len(codes)) if codes[T] == 1023)
+    assert codes[C - 1] == 0 and event.window == C
+    S = C + SHIFT_DELAY
+    assert event.shift_window == S
     offsets = line_offsets(steered)
-    assert offsets[S - 1] == 0 and offsets[S] == -1
+    assert offsets[:S] == [0] * S and offsets[S:] == [-1] * (len(offsets) - S)
     # PHASE reads the offset held in the last window stepped
     for T, word in phase:
         assert signed3(word >> 16 & 7) == offsets[T], T
@@ -164,8 +175,17 @@ def test_two_backward_and_two_forward_crossings():
     offsets = expected_offsets(steered)
     assert [first.forward, second.forward] == [True, True]
     assert offsets[second.shift_window] == 2 and offsets[second.shift_window - 1] == 1
+    assert offsets[first.shift_window] == 1 and offsets[first.shift_window - 1] == 0
     assert line_offsets(steered) == offsets
+    check_estimates(steered, offsets, first.shift_window - 8, first.shift_window + 30)
     check_estimates(steered, offsets, second.shift_window - 30, len(offsets) - 4)
+    # A hold repeats the estimate of the window before, since no coefficient moves
+    for event in (first, second):
+        S = event.shift_window
+        for name in ("ec", "nx"):
+            stream = steered.run.stream(name, 4)
+            assert (stream[S] == stream[S - 1]).all(), (name, S)
+            assert (stream[S + 1] != stream[S]).any(), (name, S)
 
 
 def test_lms_regressor_follows_the_offset():
@@ -184,8 +204,17 @@ def test_lms_regressor_follows_the_offset():
     gains = steered.run.loops["gain"]
     held = steered.run.coefficients
     checked = {0: 0, -1: 0}
+    S = event.window + SHIFT_DELAY
+    skipped = 0
     for T in range(20, len(offsets) - 3):
+        blocked = S - 2 <= T <= S + 36 + FFE_MAIN
+        assert q[T].tolist() == [not blocked] * 4, T
         if not q[T].any():
+            # Updates read in the block are skipped, so the taps of its round phase keep their value
+            for j in range(steered.model.size.ec_head):
+                if (j // 3) % 4 == T % 4:
+                    assert (held[T + 2]["ec_head"][:, j] == held[T + 1]["ec_head"][:, j]).all()
+                    skipped += 1
             continue
         for j in range(steered.model.size.ec_head):
             if (j // 3) % 4 != T % 4:
@@ -202,8 +231,7 @@ def test_lms_regressor_follows_the_offset():
                 assert change == step, (T, j, p)
                 checked[offsets[T]] += step != 0
     # Updates are checked on both sides of the move, with the block between them
-    assert checked[0] > 50 and checked[-1] > 50
-    assert not q[event.shift_window - 2].any() and not q[event.shift_window + 40].any()
+    assert checked[0] > 50 and checked[-1] > 50 and skipped > 50
 
 
 def edge_run(forward, **writes):
@@ -414,3 +442,58 @@ def test_block_overrides_the_data_announcement():
     assert 7 not in states[announce:]
     # No pair ever switches to data mode
     assert not (steered.run.stream("mode", 9)[announce - 9:] == 2).any()
+
+
+@pytest.mark.parametrize("forward", [True, False])
+def test_block_threshold_and_integrator_in_data(forward):
+    # At the edge a lead inside the deadband is no crossing, so nothing is blocked and
+    # the integrator runs. One code more is a blocked crossing. Both leads stay well
+    # inside the loop limit, so only the block can hold the integrator.
+    steered = data_edge(forward)
+    cfg = steered.model.cfg
+    edge = TOP if forward else BOTTOM
+    sign = 1 if forward else -1
+    events = len(steered.events)
+    begin = steered.window
+    marks = []
+    for _ in range(20):
+        steered.step(edge + sign * DEADBAND)
+        marks.append(cfg.read(STATUS) >> 9 & 1)
+    integ = steered.run.loops["integ"]
+    assert marks == [0] * 20
+    assert len(set(integ[begin:begin + 21])) > 5
+    begin = steered.window
+    marks, pulses = [], []
+    for _ in range(20):
+        steered.step(edge + sign * (DEADBAND + 1))
+        marks.append(cfg.read(STATUS) >> 9 & 1)
+        pulses.append(cfg.read(IRQ_STATUS) >> 9 & 1)
+        cfg.write(IRQ_STATUS, LINE_BLOCK)
+    integ = steered.run.loops["integ"]
+    assert marks == [0] + [1] * 19 and pulses == [0, 1] + [0] * 18
+    assert len(set(integ[begin:begin + 21])) == 1
+    assert steered.model.follower.position == edge and len(steered.events) == events
+    assert steered.model.state == 7 and all(W < begin for W in restart_windows(steered))
+    assert set(line_offsets(steered)[begin:]) == {2 * sign}
+
+
+@pytest.mark.parametrize("forward", [True, False])
+def test_block_in_the_data_settle_only_holds(forward):
+    # No crossing is taken in the first 64 windows of data, but a crossing out of the
+    # range is blocked there all the same, and in data a block never restarts
+    steered = edge_run(forward, **{"0x1C": 5000})
+    cfg = steered.model.cfg
+    cfg.write(0x1C, 1)
+    announce = steered.announce()
+    edge = TOP if forward else BOTTOM
+    restarts = cfg.read(RESTARTS)
+    events = len(steered.events)
+    marks, pulses = push(steered, forward, 40)
+    assert steered.window - 1 <= announce + 64
+    states = steered.run.loops["state"]
+    assert set(states[announce + 1:]) == {7}
+    assert marks == [0] + [1] * 39 and pulses == [0, 1] + [0] * 38
+    assert cfg.read(RESTARTS) == restarts
+    assert all(W < announce for W in restart_windows(steered))
+    assert steered.model.follower.position == edge and len(steered.events) == events
+    assert set(line_offsets(steered)[announce:]) == {2 if forward else -2}
