@@ -390,10 +390,9 @@ edge that ends the restart window ``W``, so they read their reset values from
 window ``W + 1``. The coefficients are not moved back, since the clear round
 zeroes them. A move whose edge is the end of ``W`` or later (decided in
 ``W - 2`` or later) is dropped, but its block and its carry still apply. A
-move needs the FFE state, which begins at least ``DURATION_AGC +
-DURATION_ECHO`` windows after ``W``, so with those two durations adding up to
-16 or more no move falls into
-the clear round.
+move needs the FFE state, which begins at least 20 windows after ``W`` (the
+19 windows of the AGC state after a restart and one echo window), so no move
+falls into the clear round.
 
 Slicer
 ------
@@ -1086,9 +1085,9 @@ end of the DFE phase, which would restart every shortened start-up.
 Start-up restart
 ~~~~~~~~~~~~~~~~
 
-A failed export check makes window ``T + 1`` the *restart window*, and so
-does a crossing blocked at the edge of the line-offset range before data
-(see Range of the line offset). Its state is AGC, ``RESTARTS.STARTUP`` counts up (saturating at 65535) and the RESTART
+A failed export check in window ``T`` makes window ``W = T + 1`` the *restart
+window*, and so does a crossing blocked at the edge of the line-offset range
+before data (see Range of the line offset). Its state is AGC, ``RESTARTS.STARTUP`` counts up (saturating at 65535) and the RESTART
 interrupt fires. The sequencer holds ``seq_all_restart_q`` high in exactly the
 restart window and in no other window. Leaving idle is not a restart and does
 not raise it.
@@ -1105,21 +1104,21 @@ Each unit returns its loop state to the reset value on that signal:
      - every adapted coefficient
      - see the LMS engine section
    * - ``lor_rxfront``
-     - ``G`` to ``GAIN_INIT * 256``, ``W`` to 0, PGA codes to 32, AGC
-       block counter and ``m`` to 0
-     - window ``T + 2``
+     - ``G`` to ``GAIN_INIT * 256``, the BLW accumulator to 0, PGA codes to
+       32, AGC block counter and ``m`` to 0
+     - window ``W + 1``
    * - ``lor_ted``
      - ``I``, ``phi``, gear ``g`` and its counter ``c`` to 0, and the
        follower (see Output follower)
-     - window ``T + 2``
+     - window ``W + 1``
    * - ``lor_afe_if``
      - line offset walks back to 0, one place per window
-     - window ``T + 6`` (first step)
+     - window ``W + 5`` (first step)
 
 So the front end and the timing loop clear at the edge that ends the restart
 window, and the cancellers start again from a nominal line.
 
-The AGC state that a restart window ``W`` begins lasts at least 19 windows
+The AGC state that the restart window begins lasts at least 19 windows
 (``RestartAgcWindows``), whatever ``DURATION_AGC`` holds. It ends at the
 first edge where ``count + 1 >= max(D, 19)``, with ``D`` the duration held in
 that window, and a later restart inside it starts the 19 windows again. The
@@ -1533,13 +1532,12 @@ transmit-to-ADC latency (``interface.rst``) places the echo and NEXT onset at
 least ``R`` taps after tap 0 at nominal, so at an offset of 2 the onset still
 falls on tap 0 or later.
 
-A start-up restart in window ``T_r`` clears the follower, so ``f`` is 0 from
-window ``T_r + 1`` and the offset walks back to 0, one place per window, from
-window ``T_r + 5`` on. We walk instead of jumping because every step is then a
+A start-up restart clears the follower, so with ``W`` the restart window
+``f`` is 0 from window ``W + 1`` and the offset walks back to 0, one place per
+window, from window ``W + 5`` on. We walk instead of jumping because every step is then a
 hold or an advance by two, the same moves as a realignment, so the words in
 the line are always contiguous and the buffer is never short of a word. The
-state is AGC and the cancellers are being cleared, so the walk costs nothing. Reset gives
-``o_line = 0`` and ``f = 0``.
+state is AGC and the cancellers are being cleared, so the walk costs nothing.
 
 Range of the line offset
 ~~~~~~~~~~~~~~~~~~~~~~~~
