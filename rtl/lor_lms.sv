@@ -105,9 +105,9 @@ module lor_lms
   end
 
   // Realignment
-  // The cancellers shift at the edge that ends window C + 3, so no write-back
-  // may land in windows C + 3 and C + 4. Qualify is already low there, and
-  // canceller writes read in C + 2 and C + 3 wait a round.
+  // The transmit lines move at the edge that ends window C + 3, and no
+  // canceller write-back lands in windows C + 3 and C + 4. Qualify is already
+  // low there, and canceller writes read in C + 2 and C + 3 wait a round.
   localparam int unsigned ShiftLast = RealignShiftDelay - 1;
   localparam int unsigned HoldFirst = RealignShiftDelay - RealignBlockBefore;
 
@@ -149,9 +149,7 @@ module lor_lms
 
   // Restart clear
   // The first round that starts after window W + 3 of the restart writes 0 to
-  // every adapted tap. A shift sent before the restart has its new code held
-  // in W at the latest, so its edge ends W + 3 and comes before every clear
-  // write.
+  // every adapted tap.
   localparam int unsigned ClearDelay = RealignShiftDelay - 1;
 
   logic [ClearDelay:1] restart_q;

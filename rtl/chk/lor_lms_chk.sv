@@ -424,7 +424,7 @@ module lor_lms_chk
   // verilog_format: on
 
   // No canceller write-back lands in windows C + 3 and C + 4, next to the
-  // shift at the edge that ends C + 3. FFE and DFE window writes may.
+  // line move at the edge that ends C + 3. FFE and DFE window writes may.
   logic shift_near;
   logic canceller_wen;
 
