@@ -126,18 +126,17 @@ repository yet.
        moved line, round trips exact, 169 random moves), timing unit tests of
        the hold and hysteresis, model test, top-level ``two_backward`` (two
        backward crossings and one straight back, every estimate checked
-       against an independent convolution of the read-back taps) and
-       ``cross_both_ways``
-       ``test_straight_back_returns_every_estimate``. No top-level test
-       crosses back (README known issues)
+       against an independent convolution of the read-back taps),
+       ``cross_both_ways`` and model test
+       ``test_straight_back_returns_every_estimate``
    * - DR-10
      - A clip freeze holds qualify low while software writes echo tap 40.
        The update is skipped, so the write is lost and APB still answers
        OKAY. The same happens in quiet, for frozen groups and fixed taps.
      - High
      - An APB write owns its slot's write-back whatever qualify, freeze or
-       group state say, and a write that would straddle a shift moves to
-       the next round.
+       group state say, and a canceller write whose slot lies in the two
+       windows before a realignment's line move waits one round.
      - LMS unit bench (``window_collisions``, ``window_frozen_groups``,
        ``window_unqualified``), the write-ownership assertions of the LMS
        checker, the readback proof and the top-level
@@ -189,8 +188,8 @@ repository yet.
        Stated in the specification.
      - Output-side unit bench (second reads, placeholders), the
        ``deskew_realign`` proof (k-induction at the full size, depths 0 to
-       14), model test of two backward realignments. No top-level test
-       crosses a boundary (README known issues)
+       14), model test of two backward realignments, top-level
+       ``two_backward`` and ``cross_both_ways``
    * - R2-3
      - A fault 10 m down the cable returns near tap 20, in the head bank,
        but the diagnostics search only the tail bank and report a smaller
@@ -284,14 +283,17 @@ window while the specification's Master role section was written.
        the gap behind it, so the main tap never skips a word and only the
        skipped partner symbol gets a placeholder.
      - FFE unit bench (gap close against its own model), model tests of the
-       FFE gap. No top-level backward realignment yet
+       FFE gap, top-level ``cross_both_ways``, ``two_backward`` and
+       ``path_length``
    * - M-2
      - An LMS update read in window ``S - 2`` writes in slot 2 of window
        ``S - 1``, at the same edge as the canceller shift, so the written
        value and the shifted value collide.
      - High
      - Qualify is low from ``S - 2``, and coefficient window writes served
-       in ``S - 2`` and ``S - 1`` wait one round.
+       in ``S - 2`` and ``S - 1`` wait one round. Since the line move no
+       coefficient moves at that edge, and the skip and the carry were
+       kept.
      - LMS unit test ``window_realign``, checker assertion that no write-back
        lands in ``S - 1`` or ``S``
    * - M-3
@@ -368,9 +370,11 @@ faults that the reviewer showed, with the fix that was made.
        adapts or is written between a forward and a restoring backward
        shift, and brings back a wrong head tap.
      - Medium
-     - The guard is the old head tap, used only while the first tail tap
-       still holds the value converted into it.
-     - Canceller unit tests, model tests
+     - First the guard was made the old head tap, used only while the first
+       tail tap still held the value converted into it. Since the lines move
+       instead of the coefficients, no tap is converted and no guard exists.
+     - Canceller unit test ``line_round_trip``, model test
+       ``test_straight_back_returns_every_estimate``
    * - R3-6
      - A coefficient write carried past a realignment takes 30 cycles, more
        than the 18 the interface promised.

@@ -425,16 +425,16 @@ module lor_lms_chk
 
   // No canceller write-back lands in windows C + 3 and C + 4, next to the
   // line move at the edge that ends C + 3. FFE and DFE window writes may.
-  logic shift_near;
+  logic line_move_near;
   logic canceller_wen;
 
-  assign shift_near = realign_q[RealignShiftDelay-1] || realign_q[RealignShiftDelay];
+  assign line_move_near = realign_q[RealignShiftDelay-1] || realign_q[RealignShiftDelay];
   assign canceller_wen = (|lms_ec_wen_o) || (|lms_nx_wen_o);
 
   // verilog_format: off
-  a_no_write_at_shift :
-  assert property (@(posedge clk_i) disable iff (in_reset) shift_near |-> !canceller_wen)
-  else $error("canceller write-back next to a shift");
+  a_no_write_at_line_move :
+  assert property (@(posedge clk_i) disable iff (in_reset) line_move_near |-> !canceller_wen)
+  else $error("canceller write-back next to a line move");
   // verilog_format: on
 `endif
 

@@ -159,7 +159,7 @@ def step_shift(group, mu, gain):
     return min(max(mu + gain_exponent(gain), 0), MU_LIMIT)
 
 
-# Realignment held in window C: the cancellers shift at the edge into
+# Realignment held in window C: the transmit lines move at the edge into
 # S = C + 4, qualify is low from S - 2 to S + 40, and a window write whose slot
 # lies in S - 2 or S - 1 waits a round
 REALIGN_SHIFT = 4

@@ -454,12 +454,12 @@ class Bench:
                         tap, decide, value)
                 self.window_slot(cycle)
         self.dut._log.info("model events: %s", dict(sorted(self.stats.items())))
-        # No canceller tap is written next to its shift, in windows C + 3 and C + 4
-        shift_windows = {c + m.REALIGN_SHIFT + d for c in self.sc.realignments for d in (-1, 0)}
+        # No canceller tap is written next to a line move, in windows C + 3 and C + 4
+        move_windows = {c + m.REALIGN_SHIFT + d for c in self.sc.realignments for d in (-1, 0)}
         for tap, cycles in self.writes.items():
             for cycle in cycles:
-                if tap.kind in ("echo", "next") and cycle // 3 - 1 in shift_windows:
-                    self.errors.append(f"cycle {cycle}: {tap} written next to a shift")
+                if tap.kind in ("echo", "next") and cycle // 3 - 1 in move_windows:
+                    self.errors.append(f"cycle {cycle}: {tap} written next to a line move")
         assert not self.errors, f"{len(self.errors)} mismatches, first: " + "; ".join(
             self.errors[:8])
 
