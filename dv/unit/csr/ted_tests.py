@@ -114,7 +114,6 @@ class TedModel:
         self.line_block = 0
         self.line_block_prev = 0
         self.range_blocks = 0
-        self.range_held_integ = 0
         # Slave-role gears
         self.gear = 0
         self.gear_count = 0
@@ -206,7 +205,6 @@ class TedModel:
             if acquired_now:
                 integ = self.integ
             if line_block:
-                self.range_held_integ += int(integ != self.integ)
                 integ = self.integ
         elif not master:
             phase = (self.phase + rs(self.integ, 8)) % (1 << 28)
@@ -749,33 +747,122 @@ async def until_crossing(run, drift, limit=3000):
     raise AssertionError("no crossing")
 
 
+EDGE_KI = 12
+EDGE_DRIFT = 0.5
+CODE_MAX = (1 << CODE_BITS) - 1
+
+
+def edge_distance(pos, sign):
+    """Codes between the position and the boundary code at the end of its symbol
+    in direction sign."""
+    code = pos & CODE_MAX
+    return CODE_MAX - code if sign > 0 else code
+
+
+def lead_bound(seen, move):
+    """Largest |d'| that the loop equations can give from the window of seen,
+    for a phase move of move LSBs, knowing phi only to the code."""
+    return abs(follow_diff(seen["u"], seen["pos"])) + 1 + abs(move) // (1 << 14)
+
+
+async def walk_to_edge(run, sign):
+    while run.model.line_target() != sign * LINE_OFFSET_MAX:
+        assert await until_crossing(run, sign * 1.0) == (1, int(sign > 0))
+
+
+async def back_off(run, sign, codes):
+    """Drift away from the end of the range until the follower is codes codes inside it."""
+    for _ in range(4 * codes + 200):
+        seen = await run.step(drift=-sign * 1.0, enable=1)
+        if edge_distance(seen["pos"], sign) >= codes:
+            assert run.model.line_target() == sign * LINE_OFFSET_MAX
+            return
+    raise AssertionError("the follower did not leave the edge")
+
+
+async def approach(run, sign, stop):
+    """Half a code per window towards the end of the range, so the follower keeps
+    up with the phase, until stop(seen)."""
+    for _ in range(4000):
+        seen = await run.step(drift=sign * EDGE_DRIFT, enable=1, symbols=[training(1)] * NUM_PAIRS,
+                              qualify=[1] * NUM_PAIRS)
+        if stop(seen):
+            return seen
+    raise AssertionError("approach did not finish")
+
+
+async def edge_block(run, sign):
+    """Run into the end of the line range in direction sign at half a code per
+    window. The first blocked crossing passes its threshold by one code, so the
+    loop limit is many codes away and only the block can keep the integrator
+    step rs(ted, KI) out. Every window from there until the limit could engage
+    must hold I and the position, with one interrupt. Returns the first blocked
+    window and the number of such windows."""
+    deadband = run.regs[TED_CTRL] >> 16 & 7
+    kp, ki = run.regs[LOOP_GAIN] >> 16 & 31, run.regs[LOOP_GAIN] >> 24 & 31
+    assert run.regs[TED_ACQUIRE] == 0
+    limit = deadband + LIMIT_MARGIN
+    ted = detector(run.regs[TED_CTRL] & 0xFF, training(1), drift_error(sign * EDGE_DRIFT))
+    integ_step = rs(ted, ki)
+    assert integ_step != 0, ted
+    start = run.bench.window + 1
+    seen = await approach(run, sign, lambda s: run.model.line_block)
+    window = seen["window"]
+    assert window >= start + 3, (window, start)
+
+    # The window before ran the loop freely
+    before = run.seen[-2]
+    assert seen["line_block"] == 0 and seen["integ"] == before["integ"] + integ_step, (before, seen)
+
+    # The blocked window: a crossing out of the range just past the threshold
+    assert edge_distance(seen["pos"], sign) == 0, seen
+    assert whole_symbols(seen["pos"]) == sign * LINE_OFFSET_MAX, seen
+    assert follow_diff(seen["u"], seen["pos"]) == sign * (deadband + 1), seen
+    assert lead_bound(seen, rs(ted, kp) + rs(seen["integ"], 8)) <= limit, seen
+    assert run.model.integ == seen["integ"], \
+        f"window {window}: the model moved I to {run.model.integ} in a blocked window"
+
+    held = seen
+    count = 0
+    while True:
+        after = await run.step(drift=sign * EDGE_DRIFT, enable=1)
+        assert after["line_block"] == 1 and after["realign"] == (0, 0), after
+        assert after["irq"] == int(count == 0) << IRQ_LINE_BLOCK, after
+        assert (after["pos"], after["integ"]) == (held["pos"], held["integ"]), \
+            f"blocked window {held['window']}: I {held['integ']} to {after['integ']}, " \
+            f"position {held['pos']} to {after['pos']}"
+        count += 1
+        if lead_bound(after, rs(ted, kp) + rs(after["integ"], 8)) > limit:
+            return window, count
+        held = after
+
+
 @cocotb.test()
 async def line_range_blocks_at_both_ends(dut):
-    """Two crossings each way reach the ends of the line range. The third is
-    blocked: the follower waits at the boundary code, the loop phase is held
-    at the limit with the integrator held, LINE_BLOCK is set from the next
-    window for as long as the block lasts and the interrupt fires once per
-    run of blocked windows. A restart brings the target back to 0."""
+    """Two crossings each way reach the ends of the line range, and the third is
+    blocked. The follower waits at the boundary code and the integrator holds,
+    first in windows that only the block can hold and then in a steady block
+    where the loop limit clamps as well. LINE_BLOCK is set from the next window
+    for as long as the block lasts and the interrupt fires once per run of
+    blocked windows. A restart brings the target back to 0."""
     run = MasterRun(dut)
     run.regs[TED_CTRL] = ted_ctrl(1, 1)
-    run.regs[LOOP_GAIN] = DRIFT_KP << 16 | 12 << 24
+    run.regs[LOOP_GAIN] = DRIFT_KP << 16 | EDGE_KI << 24
     await run.start()
-    assert await until_crossing(run, 1.0) == (1, 1)
-    assert await until_crossing(run, 1.0) == (1, 1)
+    await walk_to_edge(run, 1)
     assert run.seen[-1]["line_target"] == 2
-    first = run.bench.window + 1
+    first, alone = await edge_block(run, 1)
+    assert alone >= CROSS_HYSTERESIS, alone
     for _ in range(1500):
         seen = await run.step(drift=1.0, enable=1)
         assert not seen["realign"][0], seen
+    assert seen["code"] == CODE_MAX and seen["pos"] >> 10 == 2
     blocked = [s["window"] for s in run.seen if s["line_block"]]
-    assert blocked and blocked[0] > first and seen["code"] == 1023 and seen["pos"] >> 10 == 2
-    # From the first blocked window on every window is blocked, with one interrupt
-    assert blocked == list(range(blocked[0], run.bench.window + 1)), blocked[:5]
-    assert [s["window"] for s in run.seen if s["irq"]] == [blocked[0]]
-    # The integrator moved while the follower caught up and holds once blocked
-    held = [s["integ"] for s in run.seen if s["window"] >= blocked[0]]
-    assert len(set(held)) == 1 and run.model.range_held_integ > 100, (set(held),
-                                                                      run.model.range_held_integ)
+    assert blocked == list(range(first + 1, run.bench.window + 1)), blocked[:5]
+    assert [s["window"] for s in run.seen if s["irq"]] == [first + 1]
+    held = {s["integ"] for s in run.seen if s["window"] >= first}
+    assert len(held) == 1 and run.model.clamps > 1000, (held, run.model.clamps)
+
     # The held integrator keeps the phase at the limit until the detector
     # turns, then the block ends and the status clears
     for _ in range(40):
@@ -788,11 +875,18 @@ async def line_range_blocks_at_both_ends(dut):
         assert await until_crossing(run, -1.0) == (1, 0)
     assert run.seen[-1]["line_target"] == -2
     mark = run.bench.window + 1
+    first, alone = await edge_block(run, -1)
+    assert alone >= CROSS_HYSTERESIS, alone
     for _ in range(1500):
         seen = await run.step(drift=-1.0, enable=1)
         assert not seen["realign"][0], seen
-    assert seen["code"] == 0 and seen["line_target"] == -2 and seen["line_block"] == 1
-    assert len([s for s in run.seen if s["irq"] and s["window"] >= mark]) == 1
+    assert seen["code"] == 0 and seen["line_target"] == -2
+    blocked = [s["window"] for s in run.seen if s["line_block"] and s["window"] >= mark]
+    assert blocked == list(range(first + 1, run.bench.window + 1)), blocked[:5]
+    assert [s["window"] for s in run.seen if s["irq"] and s["window"] >= mark] == [first + 1]
+    held = {s["integ"] for s in run.seen if s["window"] >= first}
+    assert len(held) == 1, held
+
     # A block in data or quiet keeps the same rule, the unit does not restart itself
     for state in (SEQ_DATA, 8, 9):
         seen = await run.step(drift=-1.0, enable=1, state=state)
@@ -801,30 +895,59 @@ async def line_range_blocks_at_both_ends(dut):
     assert (seen["pos"], seen["u"], seen["line_target"], seen["line_block"]) == (0, 0, 0, 0)
 
 
+def set_inputs(**inputs):
+    def apply(run):
+        run.now.update(inputs)
+    return apply
+
+
 @cocotb.test()
 async def line_block_whatever_the_inhibits(dut):
-    """A crossing that would leave the range counts as blocked even while
-    export, a frozen canceller or a diagnostics search inhibits it, and a
-    crossing back into the range is never blocked."""
+    """At either end of the range a crossing out of it counts as blocked, and
+    holds the integrator, while a diagnostics search, export, the data settle
+    or a frozen canceller group inhibits the crossing as well. A disabled
+    window is not blocked, and a crossing back into the range never is."""
     run = MasterRun(dut)
-    run.regs[TED_CTRL] = ted_ctrl(1, 0)
+    deadband = 2
+    run.regs[TED_CTRL] = ted_ctrl(1, deadband)
+    run.regs[LOOP_GAIN] = DRIFT_KP << 16 | EDGE_KI << 24
+    inhibits = [("diagnostics", set_inputs(diag_busy=1), set_inputs(diag_busy=0)),
+                ("export", set_inputs(state=SEQ_EXPORT), set_inputs(state=SEQ_DATA))]
+    inhibits += [(f"freeze {address:#06x}", set_freeze(address, 1), set_freeze(address, 0))
+                 for address in FROZEN_GROUPS]
     await run.start()
-    for _ in range(2):
-        assert await until_crossing(run, 1.0) == (1, 1)
-    for _ in range(CROSS_HOLD + 1100):
-        seen = await run.step(drift=1.0, enable=1, diag_busy=1)
-    assert seen["line_block"] == 1
-    for _ in range(5):
-        seen = await run.step(drift=1.0, enable=1, diag_busy=0, state=SEQ_EXPORT)
-        assert seen["line_block"] == 1
-    # A disabled window is not blocked
-    seen = await run.step(drift=1.0, enable=0, state=SEQ_DATA)
-    seen = await run.step(drift=1.0, enable=0)
-    assert seen["line_block"] == 0
-    for _ in range(DATA_SETTLE + 4):
-        await run.step(drift=0.0, enable=1)
-    assert await until_crossing(run, -1.0) == (1, 0)
-    assert run.seen[-1]["line_target"] == 1 and not any(s["line_block"] for s in run.seen[-5:])
+    for sign in (1, -1):
+        await walk_to_edge(run, sign)
+        for name, apply, clear in inhibits:
+            await back_off(run, sign, 40)
+            apply(run)
+            _, alone = await edge_block(run, sign)
+            assert alone >= CROSS_HYSTERESIS, (name, alone)
+            clear(run)
+
+        # Data settle: the announcement comes a few codes before the boundary,
+        # so the block falls inside the 64 windows that follow it
+        await back_off(run, sign, 40)
+        run.now["state"] = SEQ_EXPORT
+        await approach(run, sign, lambda s: edge_distance(s["pos"], sign) <= 4)
+        announced = run.bench.window
+        run.now["state"] = SEQ_DATA
+        first, alone = await edge_block(run, sign)
+        assert 1 <= first - announced <= DATA_SETTLE and alone >= CROSS_HYSTERESIS, \
+            (first, announced, alone)
+
+        # A disabled window is not blocked
+        await run.step(drift=sign * 1.0, enable=0)
+        seen = await run.step(drift=sign * 1.0, enable=0)
+        assert seen["line_block"] == 0
+
+        # Back into the range
+        if sign > 0:
+            for _ in range(DATA_SETTLE + 4):
+                await run.step(drift=0.0, enable=1)
+            assert await until_crossing(run, -1.0) == (1, 0)
+            assert run.seen[-1]["line_target"] == 1
+            assert not any(s["line_block"] for s in run.seen[-5:])
 
 
 async def hold_flip_case(dut, master):
