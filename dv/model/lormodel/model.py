@@ -48,6 +48,9 @@ SWITCH_WINDOW = 24
 CROSS_SETTLE = 64
 CLIP_WINDOW = 24
 AGC_BLOCK = 256
+# Shortest AGC state after a start-up restart, so the walk back of the line is
+# done before the first echo update reads it
+RESTART_AGC_WINDOWS = 19
 
 ADC_MIN = -1024
 ADC_MAX = 1023
@@ -187,6 +190,7 @@ class RefModel:
 
         self.state = IDLE
         self.count = 0
+        self.restart_agc = False
         self.state_last = IDLE
         self.announce = None
         self.switch_index = [None] * PAIRS
@@ -766,7 +770,8 @@ class RefModel:
             if cfg.start:
                 following = AGC
         elif state == AGC:
-            if self.count + 1 >= max(cfg.dur_agc, 1):
+            floor = RESTART_AGC_WINDOWS if self.restart_agc else 1
+            if self.count + 1 >= max(cfg.dur_agc, floor):
                 following = ECHO
         elif ECHO <= state <= DFE:
             duration = (cfg.dur_echo, cfg.dur_ffe, cfg.dur_next, cfg.dur_dfe)[state - ECHO]
@@ -800,7 +805,10 @@ class RefModel:
             if self.count + 1 >= max(cfg.dur_refresh, 1):
                 following = DATA
         self.state_last = state
-        self.count = 0 if following != state else min(self.count + 1, STATE_COUNT_MAX)
+        # A restart window begins a new AGC state, also from AGC
+        restarted = self.restart_window == T + 1
+        self.restart_agc = restarted or (self.restart_agc and following == AGC)
+        self.count = 0 if following != state or restarted else min(self.count + 1, STATE_COUNT_MAX)
         self.state = following
         self.snr = tuple(snr(m) for m in mse)
 

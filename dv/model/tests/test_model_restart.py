@@ -1,6 +1,8 @@
 import numpy as np
+import pytest
 
 from model_drive import Run, freeze_all, short_config
+from test_model_line_move import edge_run, push, restart_windows
 from lormodel import RefModel
 from lormodel.slots import (FFE_MAIN, FFE_PRECURSOR, PHASES, SLOTS, Sizes, dfe_entry, ffe_entry,
                             next_entry)
@@ -9,6 +11,8 @@ ZERO = [0] * 4
 MSE_THRESH_ECHO = 0xC8
 MSE_THRESH_FFE = 0xCC
 MSE_THRESH_DATA = 0xD8
+DURATION_AGC = 0x14
+RESTART_AGC = 19
 
 
 def _states(cfg, count, data_start=None):
@@ -97,15 +101,15 @@ def test_restart_counter_and_interrupt():
                        **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
     model = RefModel(cfg)
     restarts, status = [], []
-    for T in range(50):
+    for T in range(80):
         model.step(ZERO, ZERO)
         restarts.append(cfg.read(0xE8))
         status.append(cfg.read(0x0C))
-    # AGC 1, echo 2, FFE 3..9, NEXT 10, DFE 11..14, restart windows 15, 29 and 43.
-    # With MSE_SHIFT 0 the MSE at the check is the last training error squared.
-    assert restarts[:30] == [0] * 15 + [1] * 14 + [2]
+    # AGC 1, echo 2, FFE 3..9, NEXT 10, DFE 11..14, restart window 15, then AGC for
+    # 19 windows and restart windows 47 and 79. With MSE_SHIFT 0 the MSE at the
+    # check is the last training error squared.
+    assert restarts == [0] * 15 + [1] * 32 + [2] * 32 + [3]
     assert status[14] & 1 << 6 == 0 and status[15] & 1 << 6
-    assert restarts[-1] == 3
 
 
 def _tap_phase_echo(tap):
@@ -170,11 +174,11 @@ def test_window_write_owns_its_slot_in_the_clear_round():
 
 
 def test_a_restart_inside_a_clear_round_keeps_that_round():
-    # One-window phases, a DFE phase of S = 4 windows and a failing export check restart
-    # every eight windows, so the next restart is decided before the clear round of the
-    # previous one ends. MSE_SHIFT 0 makes the MSE the last squared error, and the start
-    # waits for the first training error. Zero input leaves every tap but the DFE's where
-    # it was loaded.
+    # One-window phases, a DFE phase of S = 4 windows and a failing export check.
+    # MSE_SHIFT 0 makes the MSE the last squared error, and the start waits for the
+    # first training error. Zero input leaves every tap but the DFE's where it was
+    # loaded. The AGC state after a restart outlasts the clear round, so a block
+    # forced in the first window of the round makes the second restart.
     cfg = short_config(start=False, dfe=4, **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
     run = Run(cfg, keep_coefficients=True)
     model = run.model
@@ -186,11 +190,14 @@ def test_a_restart_inside_a_clear_round_keeps_that_round():
     model.set_coefficients(**preload)
     run.run([ZERO] * 10, [ZERO] * 10)
     cfg.write(0x04, cfg.read(0x04) | 1)
-    run.run([ZERO] * 40, [ZERO] * 40)
-    restarts = [T for T in range(len(run.out)) if run.out[T].debug["restart"]]
-    first, second = restarts[:2]
+    while not run.out[-1].debug["restart"]:
+        run.step(ZERO, ZERO)
+    first = len(run.out) - 1
     clear = first + 4 + (-(first + 4)) % 4
-    assert clear < second < clear + 4
+    force_block(model, {clear})
+    run.run([ZERO] * 20, [ZERO] * 20)
+    restarts = [T for T in range(len(run.out)) if run.out[T].debug["restart"]]
+    assert restarts == [first, clear + 1]
 
     # Every coefficient reads 0 from window R + 5 on, before the next round lands
     before = run.coefficients[clear + 1]
@@ -203,3 +210,100 @@ def test_a_restart_inside_a_clear_round_keeps_that_round():
                     assert before[group][row, tap] == preload[group][row, tap], (group, row, tap)
                 assert after[group][row, tap] == (preload[group][row, tap] if kept else 0), \
                     (group, row, tap)
+
+
+def force_block(model, windows):
+    """Sets b in the given windows on top of the follower's own rule.
+
+    The timing loop never runs in AGC, so only a forced b can restart from there.
+    """
+    blocked = model.follower.blocked
+    model.follower.blocked = lambda *args: model.window in windows or blocked(*args)
+
+
+def _length(states, first):
+    length = 0
+    while first + length < len(states) and states[first + length] == states[first]:
+        length += 1
+    return length
+
+
+def _check_run(agc, count, blocks=()):
+    # One echo window, FFE 7, NEXT 1 and DFE 4, then a failing export check
+    cfg = short_config(agc=agc, echo=1, ffe=7, nxt=1, dfe=4,
+                       **{hex(MSE_THRESH_DATA): 1, "0x58": 0})
+    run = Run(cfg)
+    force_block(run.model, set(blocks))
+    run.run([ZERO] * count, [ZERO] * count)
+    states = [o.seq_state for o in run.out]
+    restarts = [T for T, o in enumerate(run.out) if o.debug["restart"]]
+    return run, states, restarts
+
+
+@pytest.mark.parametrize("agc", [0, 1, 18, 19, 20, 30])
+def test_agc_after_a_failed_export_check_lasts_at_least_19_windows(agc):
+    run, states, restarts = _check_run(agc, 200)
+    plain = max(agc, 1)
+    stretched = max(agc, RESTART_AGC)
+    assert states[1:plain + 2] == [1] * plain + [2]
+
+    # Echo 1, FFE 7, NEXT 1 and DFE 4 windows after every AGC state
+    expected = [plain + 14]
+    while expected[-1] + stretched + 13 < 200:
+        expected.append(expected[-1] + stretched + 13)
+    assert restarts == expected
+    for W in restarts:
+        assert _length(states, W) == min(stretched, 200 - W)
+        assert states[W - 1] == 5
+    assert run.model.cfg.read(0xE8) == len(expected)
+
+
+def test_agc_from_idle_keeps_its_plain_duration():
+    for agc in (1, 2, 5):
+        _, states, restarts = _check_run(agc, 12)
+        assert not restarts
+        assert states[:agc + 3] == [0] + [1] * agc + [2, 3]
+
+
+@pytest.mark.parametrize("agc, offset, value, length", [(30, 5, 10, 19), (30, 25, 1, 26),
+                                                        (10, 5, 30, 30), (1, 18, 30, 30),
+                                                        (30, 10, 0, 19)])
+def test_restart_floor_uses_the_duration_held_in_the_window(agc, offset, value, length):
+    run = Run(short_config(agc=agc, echo=1, ffe=7, nxt=1, dfe=4,
+                           **{hex(MSE_THRESH_DATA): 1, "0x58": 0}))
+    while not run.out or not run.out[-1].debug["restart"]:
+        run.step(ZERO, ZERO)
+    W = len(run.out) - 1
+
+    # DURATION_AGC takes the new value from window W + offset
+    run.run([ZERO] * (offset - 1), [ZERO] * (offset - 1))
+    run.model.cfg.write(DURATION_AGC, value)
+    run.run([ZERO] * 40, [ZERO] * 40)
+    states = [o.seq_state for o in run.out]
+    assert _length(states, W) == length and states[W + length] == 2
+
+
+@pytest.mark.parametrize("agc, offset", [(1, 10), (1, 18), (18, 0), (30, 25), (30, 29)])
+def test_restart_inside_the_agc_state_starts_the_19_windows_again(agc, offset):
+    first = max(agc, 1) + 14
+    block = first + offset
+    run, states, restarts = _check_run(agc, first + offset + 80, blocks=[block])
+    stretched = max(agc, RESTART_AGC)
+    assert restarts[:2] == [first, block + 1]
+    assert _length(states, first) == offset + 1 + stretched
+    assert states[block + 1 + stretched] == 2
+    assert run.model.cfg.read(0xE8) >= 2
+
+
+def test_agc_after_a_blocked_crossing_lasts_19_windows():
+    # DURATION_AGC is 1, so the first AGC state lasts one window
+    steered = edge_run(True, **{"0x1C": 5000})
+    states = steered.run.loops["state"]
+    assert steered.model.cfg.read(DURATION_AGC) == 1 and states[1:3] == [1, 2]
+    push(steered, True, 25)
+    W = restart_windows(steered)
+    assert len(W) == 1
+    W = W[0]
+    states = steered.run.loops["state"]
+    assert states[W - 1] == 3
+    assert states[W:W + RESTART_AGC + 2] == [1] * RESTART_AGC + [2, 3]
