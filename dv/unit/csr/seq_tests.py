@@ -16,6 +16,7 @@ ALARM_CTRL = 0x00DC
 ALARM_THRESH = 0x00E0
 MSE_CTRL = 0x0058
 COUNT_MAX = (1 << 20) - 1
+RESTART_AGC = 19
 # irq_events_t bits
 IRQ_EXPORT_READY, IRQ_DATA_MODE, IRQ_CLIP, IRQ_STATE, IRQ_MSE_ALARM, IRQ_RETRAIN, IRQ_RESTART = range(7)
 
@@ -24,6 +25,7 @@ class SeqModel:
     def __init__(self):
         self.state = IDLE
         self.count = 0
+        self.restart_agc = False
         self.alarm_timer = [0] * NUM_PAIRS
         self.restart = 0
         self.mse_alarm = 0
@@ -71,7 +73,8 @@ class SeqModel:
         if st == IDLE and field(regs[0x0004], 0, 1):
             nxt = AGC
         elif st in DURATION_ADDRS:
-            length = max(field(regs[DURATION_ADDRS[st]], 0, 20), 1)
+            floor = RESTART_AGC if st == AGC and self.restart_agc else 1
+            length = max(field(regs[DURATION_ADDRS[st]], 0, 20), floor)
             done = self.count + 1 >= length
             if st in THRESH_ADDRS:
                 threshold = regs[THRESH_ADDRS[st]]
@@ -108,6 +111,7 @@ class SeqModel:
         self.alarm_timer = [min(self.alarm_timer[p] + 1, 0xFFFF) if armed and over[p] else 0
                             for p in range(NUM_PAIRS)]
         self.count = 0 if nxt != st or restart else min(self.count + 1, COUNT_MAX)
+        self.restart_agc = restart or (self.restart_agc and nxt == AGC)
         self.restart = int(restart)
         if retrain:
             self.mse_alarm = sum(int(f) << p for p, f in enumerate(fire))
@@ -499,3 +503,88 @@ async def line_block_restarts_before_data(dut):
     inputs["line_block"] = 1
     await run.window()
     assert run.model.state == AGC and run.model.restarts == restarts + 1
+
+
+async def agc_length(run, blocks=(), writes=None):
+    """Steps through one AGC state and returns its length in windows. A line
+    block is held in the windows listed in blocks, counted from the first window
+    of the state, and DURATION_AGC takes the values in writes from the windows
+    given as keys."""
+    writes = writes or {}
+    assert run.model.state == AGC
+    length = 0
+    while run.model.state == AGC:
+        if length in writes:
+            run.regs[DURATION_ADDRS[AGC]] = writes[length]
+        run.inputs["line_block"] = int(length in blocks)
+        await run.window()
+        length += 1
+    run.inputs["line_block"] = 0
+    return length
+
+
+@cocotb.test()
+async def restart_agc_floor(dut):
+    """The AGC state begun by a restart lasts max(DURATION_AGC, 19) windows and a
+    restart inside it starts that count again. The AGC state entered from idle
+    or by a retrain keeps its plain duration."""
+    run = SeqRun(dut, seed=45)
+    regs, inputs = run.regs, run.inputs
+    for addr in DURATION_ADDRS.values():
+        regs[addr] = 1
+    regs[DURATION_ADDRS[DFE]] = 4
+    regs[MSE_CTRL] = 0
+    regs[THRESH_DATA] = 1000
+    regs[ALARM_THRESH] = 3000
+    regs[ALARM_CTRL] = 1 << 31 | AGC << 16 | 1
+    # Pair 2 fails every export check, since a DFE phase of 4 windows is settled
+    inputs["mse"] = [0, 0, 1000, 0]
+    await run.start()
+    regs[0x0004] = 1
+    await run_until(run, lambda: run.model.state == AGC)
+    assert run.model.restart == 0 and await agc_length(run) == 1
+
+    async def after_restart(duration, **kwargs):
+        regs[DURATION_ADDRS[AGC]] = duration
+        await run_until(run, lambda: run.model.restart == 1)
+        return await agc_length(run, **kwargs)
+
+    # Failed export checks
+    for duration in (1, 18, 19, 30, 0, 20):
+        assert await after_restart(duration) == max(duration, RESTART_AGC), duration
+
+    # Restarts inside the AGC state, the last one in its last window
+    for duration, block in ((1, 10), (30, 25), (18, 18), (1, 0)):
+        length = await after_restart(duration, blocks=(block,))
+        assert length == block + 1 + max(duration, RESTART_AGC), (duration, block)
+
+    # DURATION_AGC written under the stretched state
+    for duration, writes, expected in ((30, {5: 10}, 19), (30, {25: 1}, 26), (10, {5: 30}, 30)):
+        assert await after_restart(duration, writes=writes) == expected, (duration, writes)
+    restarts = run.model.restarts
+    assert restarts == 1 + 6 + 8 + 3, restarts
+
+    # A retrain into AGC is not a restart, so its AGC state keeps the plain duration
+    regs[DURATION_ADDRS[AGC]] = 1
+    inputs["mse"] = [0, 0, 0, 0]
+    await run_until(run, lambda: run.model.state == EXPORT)
+    inputs["data_start"] = 1
+    await run.window()
+    inputs["data_start"] = 0
+    inputs["mse"] = [0, 0, 4000, 0]
+    await run_until(run, lambda: run.model.state != DATA)
+    assert run.model.state == AGC and run.model.restart == 0 and run.model.retrains == 1
+    assert await agc_length(run) == 1
+
+    # A block inside a retrain's AGC state restarts with the floor
+    regs[DURATION_ADDRS[AGC]] = 5
+    inputs["mse"] = [0, 0, 0, 0]
+    await run_until(run, lambda: run.model.state == EXPORT)
+    inputs["data_start"] = 1
+    await run.window()
+    inputs["data_start"] = 0
+    inputs["mse"] = [0, 0, 4000, 0]
+    await run_until(run, lambda: run.model.state != DATA)
+    assert run.model.state == AGC and run.model.retrains == 2
+    assert await agc_length(run, blocks=(2,)) == 3 + RESTART_AGC
+    assert run.model.restarts == restarts + 1
