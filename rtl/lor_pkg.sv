@@ -205,6 +205,8 @@ package lor_pkg;
   localparam int unsigned LineOffsetMax = 2;
   localparam int unsigned LineOffW = 3;
   localparam int unsigned LineBufferWords = 2 * LineAhead;
+  // Shortest AGC state after a start-up restart
+  localparam int unsigned RestartAgcWindows = 19;
   // Per-pair symbol alignment, -1, 0 or +1. A move decided in window T_d acts
   // at the edge that ends T_d + AlignApplyDelay, and the pair's qualify is low
   // in windows T_d + 1 to T_d + AlignBlockWindows.

@@ -54,6 +54,15 @@ module lor_seq
 
   assign count_inc = {1'b0, count_q} + 1'b1;
 
+  // An AGC state begun by a restart lasts at least RestartAgcWindows, so the
+  // echo phase never reads an update taken across the line walk back.
+  logic restart_agc_q;
+  logic restart_agc_d;
+  logic [DurW-1:0] agc_duration;
+
+  assign agc_duration = (restart_agc_q && cfg_i.dur_agc < DurW'(RestartAgcWindows)) ?
+      DurW'(RestartAgcWindows) : cfg_i.dur_agc;
+
   // Duration and threshold of the current phase
   logic [DurW-1:0] duration;
   logic [MseW-1:0] threshold;
@@ -66,7 +75,7 @@ module lor_seq
     threshold = '0;
     unique case (state_q)
       SeqAgc: begin
-        duration = cfg_i.dur_agc;
+        duration = agc_duration;
         adaptive = 1'b0;
       end
       SeqEcho: begin
@@ -237,13 +246,17 @@ module lor_seq
     end
   end
 
+  assign restart_agc_d = restart || (restart_agc_q && state_d == SeqAgc);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SeqIdle;
       count_q <= '0;
+      restart_agc_q <= 1'b0;
     end else if (window_load) begin
       state_q <= state_d;
       count_q <= count_d;
+      restart_agc_q <= restart_agc_d;
     end
   end
 

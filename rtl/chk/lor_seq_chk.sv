@@ -109,12 +109,21 @@ module lor_seq_chk
   logic [DurW:0] windows_q;
   logic duration_moved_q;
   logic [DurW-1:0] duration;
+  logic [DurW:0] plain_length;
   logic [DurW:0] length;
   logic entered;
 
+  // AGC begun by a restart window, held until the state moves on
+  logic restart_agc;
+  logic restart_agc_q;
+
+  assign restart_agc = (state == SeqAgc) && (seq_all_restart_o || restart_agc_q);
+
   assign duration = duration_of(state, cfg_i);
-  assign length   = (duration == '0) ? (DurW + 1)'(1) : {1'b0, duration};
-  assign entered  = (state != state_prev_q);
+  assign plain_length = (duration == '0) ? (DurW + 1)'(1) : {1'b0, duration};
+  assign length = (restart_agc && plain_length < (DurW + 1)'(RestartAgcWindows)) ?
+      (DurW + 1)'(RestartAgcWindows) : plain_length;
+  assign entered = (state != state_prev_q);
 
   // Convergence seen in this window, from the MSE and thresholds held in it
   logic [DurW:0] settle;
@@ -137,9 +146,11 @@ module lor_seq_chk
       duration_prev_q <= '0;
       windows_q <= '0;
       duration_moved_q <= 1'b0;
+      restart_agc_q <= 1'b0;
     end else begin
       state_prev_q <= state;
       duration_prev_q <= duration;
+      restart_agc_q <= restart_agc;
       // A restart starts the AGC phase again, even from AGC itself
       if (entered || (window_load && line_restart)) begin
         windows_q <= '0;
@@ -204,6 +215,23 @@ module lor_seq_chk
   ) || $past(
       converged
   )));
+
+  // AGC floor after a restart, whatever the duration does
+  a_restart_agc_floor :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && restart_agc && windows_q + 1'b1 < (DurW + 1)'(RestartAgcWindows)) |=>
+      state == SeqAgc);
+
+  a_restart_agc_end :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && restart_agc && !line_restart && windows_q + 1'b1 >= length) |=>
+      state == SeqEcho);
+
+  // AGC from idle or a retrain keeps its plain duration
+  a_plain_agc_end :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqAgc && !restart_agc && !line_restart &&
+      windows_q + 1'b1 >= plain_length) |=> state == SeqEcho);
 
   // Export check and restart window
   a_export_check :
