@@ -562,7 +562,8 @@ async def restart_agc_floor(dut):
     for duration, writes, expected in ((30, {5: 10}, 19), (30, {25: 1}, 26), (10, {5: 30}, 30)):
         assert await after_restart(duration, writes=writes) == expected, (duration, writes)
     restarts = run.model.restarts
-    assert restarts == 1 + 6 + 8 + 3, restarts
+    # Six checks, two restarts in each of the four blocked states and three checks
+    assert restarts == 6 + 2 * 4 + 3, restarts
 
     # A retrain into AGC is not a restart, so its AGC state keeps the plain duration
     regs[DURATION_ADDRS[AGC]] = 1
