@@ -50,6 +50,106 @@ FAST_LOOP_GAIN = regmap.BY_ADDR[regmap.addr_of("LOOP_GAIN")].reset & ~(0x1F << 1
 # A far-end delay that leaves the data-mode code just below the boundary, at about 1004
 # one symbol back
 FAR_BELOW = 0.40
+# PHASE is read in every window from a crossing window C to C + 8 and from a restart
+# window W to W + 8
+EVENT_READS = 9
+# Reads start this many codes ahead of the boundary, so none of those windows is missed
+NEAR_BOUNDARY = 32
+# Nonzero taps on the pairs that do not steer the loop: the echo of pairs 1 to 3, the
+# NEXT of pair 0 into each (canceller 3 p), and FFE taps next to the main tap, so that
+# the estimate of word S also reaches an output after a forward realignment, which drops
+# index S + M
+LINE_PAIRS = (1, 2, 3)
+LINE_ECHO_TAPS = (0, 3, 6)
+LINE_NEXT_TAPS = (0,)
+LINE_FFE_TAPS = (3, 5)
+# Canceller tap j has its slot in round cycle j mod 12, and the next write can meet a
+# slot about nine cycles after the last one
+ROUND_CYCLES = 12
+NEXT_SLOT = 9
+# Echo windows after a restart before the MSE of the tapped pairs is read
+ECHO_MSE_WINDOWS = 100
+
+
+class PhaseReads:
+    """PHASE read over the APB in every window while the code is near the boundary or
+    a restart or realignment is recent. The scoreboard checks every read against the model."""
+
+    def __init__(self, test):
+        self.test = test
+        self.offsets = {}
+        self.paused = False
+        self.task = cocotb.start_soon(self.run())
+
+    def wanted(self):
+        watch = self.test.watch
+        window = self.test.window - 1
+        code = watch.codes.get(window)
+        if self.paused or code is None:
+            return False
+        if min(code, CODES - code) <= NEAR_BOUNDARY:
+            return True
+        recent = range(window - EVENT_READS, window + 1)
+        return (any(event[0] in recent for event in watch.events)
+                or any(watch.states.get(earlier) == AGC for earlier in recent))
+
+    async def run(self):
+        while True:
+            if self.wanted():
+                record = await self.test.env.read("PHASE")
+                self.offsets[record.window] = signed(record.data >> 16, 3)
+            else:
+                await self.test.env.pins.cycles(3)
+
+    def around(self, first, what):
+        """The design's line offsets read in windows first to first + 8."""
+        span = range(first, first + EVENT_READS)
+        missing = [window for window in span if window not in self.offsets]
+        check(not missing, f"PHASE not read in windows {missing} after the {what}")
+        return [self.offsets[window] for window in span]
+
+    def check_realignments(self, events):
+        """The offset moves at the edge into S = C + 4, by one place the crossing's way."""
+        for window, forward, _ in events:
+            seen = self.around(window, f"realignment in window {window}")
+            step = 1 if forward else -1
+            expected = [seen[0]] * 4 + [seen[0] + step] * 5
+            check(seen == expected, f"line offsets {seen} read in windows {window} to "
+                  f"{window + 8} after a {'forward' if forward else 'backward'} crossing, "
+                  f"expected {expected}")
+        return len(events)
+
+
+def line_taps(seed, cancellers=True, ffe=True):
+    """Random nonzero taps of LINE_PAIRS, ordered so that each write meets its slot soon."""
+    rng = random.Random(seed)
+    taps = []
+    for pair in LINE_PAIRS:
+        if cancellers:
+            taps += [("echo", pair, tap) for tap in LINE_ECHO_TAPS]
+            taps += [("next", 3 * pair, tap) for tap in LINE_NEXT_TAPS]
+        if ffe:
+            taps += [("ffe", pair, tap) for tap in LINE_FFE_TAPS]
+    values = {}
+    for block, number, tap in taps:
+        # Stated values that keep the estimates within about 100 ADC LSB
+        if block == "ffe":
+            stated = 1 << 10
+        elif block == "echo" and tap < HEAD_TAPS:
+            stated = 1 << 11
+        else:
+            stated = 1 << 9
+        magnitude = rng.randrange(stated // 4, stated)
+        value = (magnitude if rng.random() < 0.5 else -magnitude) << 8 | rng.randrange(256)
+        values[block, number, tap] = value
+    ordered = []
+    cycle = 0
+    while taps:
+        tap = min(taps, key=lambda key: (key[2] - cycle - NEXT_SLOT) % ROUND_CYCLES)
+        taps.remove(tap)
+        ordered.append(tap)
+        cycle = tap[2] % ROUND_CYCLES
+    return [(key, values[key]) for key in ordered]
 
 
 def single_realignment(new, forward):
@@ -75,6 +175,7 @@ class MasterWatch:
         self.blocks = {}
         self.events = []
         self.reads = []
+        self.inputs = {}
         env.scoreboard.window_hooks.append(self.hook)
 
     def hook(self, run, window, out):
@@ -88,6 +189,8 @@ class MasterWatch:
         offset = status.get(PHASE, 0) >> 16 & 7
         self.offsets[window] = offset - 8 if offset & 4 else offset
         self.blocks[window] = bool(status.get(STATUS, 0) & regmap.STATUS_LINE_BLOCK)
+        if window >= 5:
+            self.inputs[window - 5] = [int(run.model.xf[window - 5][pair]) for pair in LINE_PAIRS]
         if out.realign is not None:
             self.events.append((window, bool(out.realign.forward), out.seq_state))
         if out.rx_valid:
@@ -112,12 +215,15 @@ class MasterTest(LorTest):
         env.make_source = lambda run: ChannelSource(self.length, self.seed, True, master=True,
                                                     **self.options)
 
-    async def bring_up(self, env, registers=None, state=DATA):
+    async def bring_up(self, env, registers=None, state=DATA, at_export=None):
         await env.start_bench()
         self.watch = MasterWatch(env)
         await program(env, {**self.startup, "TED_CTRL": self.ted, "TED_HOLD": TED_HOLD,
                             **(registers or {})})
         await env.write("CTRL", regmap.CTRL_START | regmap.CTRL_ROLE_MASTER)
+        if at_export is not None:
+            await wait_state(env, EXPORT, limit=100_000)
+            self.export_task = cocotb.start_soon(at_export())
         reached = await wait_state(env, state, limit=100_000)
         self.results[f"{STATE_NAMES[state]} from window"] = reached
         return reached
@@ -282,12 +388,61 @@ class HeldTest(MasterTest):
             return self.source
         env.make_source = make_source
 
+    line_seed = 5
+
     async def bring_up(self, env, registers=None, state=DATA):
         reached = await super().bring_up(env, {"LOOP_GAIN": HELD_LOOP_GAIN, **(registers or {})},
-                                         state)
+                                         state, at_export=self.write_line_taps)
         await self.to_data_level(reached)
         await self.run_until(env, reached + DATA_SETTLE + 2)
+        await self.export_task
+        self.phase_reads = PhaseReads(self)
         return reached
+
+    async def write_line_taps(self, cancellers=True, ffe=True):
+        """Writes the taps of line_taps(), which the crossings then show at the outputs."""
+        start = self.window
+        self.line_written = line_taps(self.line_seed, cancellers, ffe)
+        for (block, number, tap), value in self.line_written:
+            await self.env.write(regmap.coef_address(block, number, tap), value & 0xFFFF_FFFF)
+        self.results.setdefault("line taps written in windows", []).append((start, self.window))
+
+    async def read_line_mse(self, name):
+        """MSE of the tapped pairs, which the scoreboard compares with the model."""
+        values = [(await self.env.read(f"MSE_{pair}")).data for pair in LINE_PAIRS]
+        self.results[f"MSE of pairs {LINE_PAIRS} {name}"] = values
+
+    async def after_restart(self, restart, walk):
+        """The walk back read over the APB, then the canceller taps written again after
+        the clear round and seen through the MSE of the echo state that follows."""
+        seen = self.phase_reads.around(restart, f"restart in window {restart}")
+        check(seen == walk[:EVENT_READS], f"line offsets {seen} read from restart window "
+              f"{restart}, expected {walk[:EVENT_READS]}")
+        await self.read_line_mse("before the clear round")
+        # Every tap reads 0 from window R + 5, R the first window after W + 3 with R mod 4 = 0
+        clear = restart + 4 + (-(restart + 4)) % 4 + 5
+        await self.run_until(self.env, clear)
+        self.phase_reads.paused = True
+        await self.write_line_taps(ffe=False)
+        self.phase_reads.paused = False
+        echo = await wait_state(self.env, ECHO, limit=1000)
+        # Past the Q block of a realignment in the first windows of echo
+        await self.run_until(self.env, echo + ECHO_MSE_WINDOWS)
+        await self.read_line_mse("in echo after the restart")
+
+    def check_line_moves(self, events):
+        """PHASE read around every realignment, and the estimate of word S of at least one
+        tapped pair inside the FFE input range, so that a wrong line shows at an output."""
+        self.phase_reads.check_realignments(events)
+        clear = []
+        for window, _, state in events:
+            shift = window + 4
+            inputs = self.watch.inputs[shift]
+            clear.append(sum(abs(value) < FFE_INPUT_MAX for value in inputs))
+            if state == DATA:
+                check(clear[-1] > 0, f"FFE inputs {inputs} of pairs {LINE_PAIRS} at shift "
+                      f"window {shift} all on the rails")
+        self.results["tapped pairs off the rails in each shift window"] = clear
 
     async def to_data_level(self, data):
         """Changes the held word once the detector has left training on the reference pair.
@@ -343,6 +498,7 @@ class CrossBothWays(HeldTest):
         self.results["realignments"] = self.watch.events
         self.results["line offsets"] = offsets
         check(offsets == [0, -1, 0], f"line offsets {offsets}, expected 0, -1 and 0")
+        self.check_line_moves(self.watch.events)
         self.check_output_counts(first, last)
         erased = self.check_placeholders(first, last)
         check(erased == 4, f"{erased} erased lanes, expected one placeholder on each lane")
@@ -373,8 +529,11 @@ class TwoBackward(HeldTest):
             value = rng.randrange(-stated, stated) << 8 | rng.randrange(256)
             written[block, number, tap] = value
             await env.write(regmap.coef_address(block, number, tap), value & 0xFFFF_FFFF)
+        # The line taps of pair 3 stay and join the convolution
+        taps += [key for key, _ in self.line_written if key[0] != "ffe" and key not in written]
         before = {key: signed(value, 32) for key, value in (await read_taps(env, taps)).items()}
-        check(before == written, "the taps read back differ from those written")
+        check({key: before[key] for key in written} == written,
+              "the taps read back differ from those written")
 
         estimates = {}
         inputs = {}
@@ -394,6 +553,7 @@ class TwoBackward(HeldTest):
         self.results["line offsets"] = offsets
         check(offsets == [0, -1, -2, -1], f"line offsets {offsets} over two backward "
               f"crossings and one forward, expected 0, -1, -2 and -1")
+        self.check_line_moves(self.watch.events)
         changed = [key for key in before if after[key] != before[key]]
         check(not changed, f"{len(changed)} canceller taps changed, first {changed[:4]}")
         self.check_output_counts(first, last)
@@ -475,6 +635,7 @@ class FrozenRoundTrip(HeldTest):
         self.results["line offsets"] = (start, results[0][0], results[1][0])
         check((start, results[0][0], results[1][0]) == (0, -1, 0),
               f"line offset {start}, then {results[0][0]} and {results[1][0]}")
+        self.check_line_moves(self.watch.events)
         for name, (_, changed) in zip(("backward", "forward"), results):
             check(not changed, f"{len(changed)} taps changed after the {name} crossing, "
                   f"first {changed[:4]}")
@@ -500,10 +661,13 @@ class SkewedSwap(HeldTest):
         await env.write("CTRL", regmap.CTRL_START | regmap.CTRL_ROLE_MASTER)
         export = await wait_state(env, EXPORT, limit=10_000)
         await env.write("PAIR_MAP", self.swaps[0])
+        writes = cocotb.start_soon(self.write_line_taps())
         data = await wait_state(env, DATA, limit=1000)
         self.results["data from window"] = (export, data)
         await self.to_data_level(data)
         await self.run_until(env, data + DATA_SETTLE + 2)
+        await writes
+        self.phase_reads = PhaseReads(self)
 
         first = self.window
         crossing = await self.drive(BACKWARD, False)
@@ -511,6 +675,7 @@ class SkewedSwap(HeldTest):
         await env.write("PAIR_MAP", self.swaps[1])
         await self.settle(REALIGN_SPAN + 16 + max(depths))
         last = self.window - 1
+        self.check_line_moves(self.watch.events)
         self.check_output_counts(first, last)
         self.check_placeholders(first, last)
 
@@ -544,6 +709,7 @@ class PathLength(HeldTest):
         await self.settle(REALIGN_SPAN + 16 + 200)
         check(await self.line_offset() == 0, "the line offset did not return")
         last = self.window - 1
+        self.check_line_moves(self.watch.events)
         self.check_output_counts(first, last)
         self.check_latency(last)
 
@@ -602,6 +768,7 @@ class BlockedEdge(HeldTest):
               f"before the restart, expected echo")
         # f is 0 from window T_r + 1, and the lines follow it four windows later
         check(walk == [-2] * 5 + [-1, 0] + [0] * 5, f"line offsets {walk} from the restart window")
+        self.check_line_moves(crossings)
         restarts = (await env.read("RESTARTS")).data
         check(restarts == 1 << 16 | 1, f"RESTARTS {restarts:#x}, expected one start-up "
               f"restart and one retrain")
@@ -612,6 +779,7 @@ class BlockedEdge(HeldTest):
         check(pending & regmap.IRQ_RESTART and not pending & regmap.IRQ_LINE_BLOCK,
               f"IRQ_STATUS {pending:#x}, expected RESTART without a second LINE_BLOCK")
         check(await self.line_offset() == 0, "PHASE.LINE_OFFSET did not return to 0")
+        await self.after_restart(restart, walk)
 
 
 class BlockedStartup(HeldTest):
@@ -632,6 +800,11 @@ class BlockedStartup(HeldTest):
                             "IRQ_ENABLE": regmap.IRQ_LINE_BLOCK | regmap.IRQ_RESTART})
         await env.write("CTRL", regmap.CTRL_START | regmap.CTRL_ROLE_MASTER)
         echo = await wait_state(env, ECHO, limit=1000)
+        self.phase_reads = PhaseReads(self)
+        # The first crossing is a whole symbol away, so the reads can wait for the taps
+        self.phase_reads.paused = True
+        await self.write_line_taps(ffe=False)
+        self.phase_reads.paused = False
         restart = None
         while restart is None:
             check(self.window - echo < 3 * SYMBOL_WALK + 200,
@@ -656,12 +829,14 @@ class BlockedStartup(HeldTest):
         check(blocks == [restart], f"LINE_BLOCK held in windows {blocks}, expected only in "
               f"restart window {restart}")
         check(walk == [2] * 5 + [1, 0] + [0] * 5, f"line offsets {walk} from the restart window")
+        self.phase_reads.check_realignments(crossings)
         restarts = (await env.read("RESTARTS")).data
         check(restarts == 1, f"RESTARTS {restarts:#x}, expected one start-up restart")
         pending = (await env.read("IRQ_STATUS")).data
         check(pending & regmap.IRQ_LINE_BLOCK and pending & regmap.IRQ_RESTART,
               f"IRQ_STATUS {pending:#x}, expected LINE_BLOCK and RESTART")
         check(await self.line_offset() == 0, "PHASE.LINE_OFFSET did not return to 0")
+        await self.after_restart(restart, walk)
 
 
 # Working link: the reduced 1 m channel trained in the master role, which holds data
