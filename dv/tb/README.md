@@ -113,6 +113,17 @@ per 32 windows with a lag of 20 to 50 codes. It does not follow a ramp of one co
 per 16 windows over a whole symbol (the link is lost after about 150 codes in the
 model), so two crossings in the same direction are not run on the working link.
 
+So that a wrong line move shows at the ports, the short crossing cases read
+`PHASE` over APB in every window from each crossing window `C` to `C + 8` and
+from each restart window `W` to `W + 8`, and check the design's line offset
+there against the walk the specification gives. From the export state on they
+also write nonzero echo, NEXT and FFE taps on pairs 1 to 3 (and again after the
+clear round of a restart), so the cancellers' estimates reach the compared
+outputs. With the model's line moved one window late, `cross_both_ways`,
+`skewed_swap`, `path_length` and `blocked_edge` fail at the `PHASE` read of the
+shift window, and `cross_both_ways` and `path_length` also fail on the soft
+output with the `PHASE` reads turned off.
+
 Wall times exclude the Verilator build, which takes several minutes per size.
 Each run appends its wall and processor time to `top_wall_times.txt` in the
 build root. The processor time is the simulator's own, so it is the better
