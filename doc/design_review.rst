@@ -623,14 +623,17 @@ written rules through window by window afterwards and found R5-1 to R5-10.
      - ``DURATION_AGC`` under 19 lets echo updates read regressors during
        the walk back after a restart, one or two symbols off.
      - Low
-     - Not fixed. The register reset value (8,192 windows) keeps the walk
-       inside AGC. The walk's last line move is held from window ``W + 6`` of
-       the restart window ``W``, so skipping the echo and NEXT updates read
-       in ``W + 5`` to ``W + 18`` would cover every value. It was not made,
-       because the model's engine step would need the restart windows as
-       well, and it changes the start-up of every test that runs a short AGC
-       phase after a restart.
-     - None
+     - The AGC state that a restart begins lasts at least 19 windows
+       whatever ``DURATION_AGC`` holds, so the walk back (last move held
+       from ``W + 6``) ends 13 windows before the first echo update is read
+       in ``W + 19``. The AGC state entered from idle keeps its plain
+       duration, because the line offset is then 0.
+     - Sequencer unit test ``restart_agc_floor`` (restarts with
+       ``DURATION_AGC`` 0, 1, 18, 19, 20 and 30, restarts inside the
+       stretched state, duration writes under it, a retrain into AGC),
+       assertions ``a_restart_agc_floor``, ``a_restart_agc_end`` and
+       ``a_plain_agc_end`` of the sequencer checker, model tests of
+       ``test_model_restart.py``
    * - R5-8
      - A diagnostics search started during the walk back reports a tap of
        the old offset with the new one.
