@@ -143,8 +143,12 @@ at 0. The cancellers read the transmit line with a look-ahead of two words, so
 at nominal line offset this places the onset at canceller tap 2 or later, and
 at the largest offset of +2 still at tap 0 or later. The latency must also be
 at most 5 symbols, because the echo of the far end of a 100 m cable arrives
-about 202 symbols after launch and must end inside the 224 taps at every line
-offset. The channel model of the testbench uses 5 symbols.
+about 202 symbols after launch and each further symbol of latency pushes more
+of it past the last of the 224 taps. Note that even at 4 symbols the tail of
+that echo is not all inside the span. On the 100 m channel of the testbench
+it is 30 to 37 dB under the far-end signal past tap 223, and about 280 taps
+would be needed to take it 41 dB under. The channel model of the testbench
+uses 5 symbols.
 
 In the slave role the AFE builds the PHY clock from the phase code and must
 take every code change the short way round. The one change of exactly half a
