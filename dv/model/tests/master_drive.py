@@ -15,6 +15,8 @@ EXPORT = 6
 # The PCS must not announce in the first windows of export in the master role
 ANNOUNCE_EARLIEST = 32
 NEVER = 15
+# Longest wait of a helper before it fails the test
+WAIT_LIMIT = 4096
 
 
 def master_config(slew=1, deadband=2, acquire=0, master=True, **writes):
@@ -93,10 +95,23 @@ class Steered:
         for _ in range(count):
             self.step(self.model.follower.position + offset)
 
-    def announce(self, offset=0):
-        """Holds until the earliest allowed announcement and pulses it. Returns T_a."""
-        while not (self.model.state == EXPORT and self.model.count >= ANNOUNCE_EARLIEST):
+    def hold_until(self, done, limit, offset=0):
+        """Holds until done() is true, failing after limit windows."""
+        for _ in range(limit):
+            if done():
+                return self.window
             self.hold(1, offset)
+        assert done(), f"still waiting after {limit} windows, state {self.model.state}"
+        return self.window
+
+    def hold_until_state(self, state, limit, offset=0):
+        """Holds until the model's state is state. Returns the first window in it."""
+        return self.hold_until(lambda: self.model.state == state, limit, offset)
+
+    def announce(self, offset=0, limit=WAIT_LIMIT):
+        """Holds until the earliest allowed announcement and pulses it. Returns T_a."""
+        self.hold_until(lambda: self.model.state == EXPORT and self.model.count >= ANNOUNCE_EARLIEST,
+                        limit, offset)
         self.step(self.model.follower.position + offset, data_start=1)
         return self.window - 1
 
@@ -109,10 +124,13 @@ class Steered:
                 return self.events[-1]
         raise AssertionError("no crossing")
 
-    def walk_to_code(self, code, forward):
+    def walk_to_code(self, code, forward, limit=WAIT_LIMIT):
         """Steps the code one per window (SLEW 1) until it reaches code."""
-        while self.model.follower.code != code:
+        for _ in range(limit):
+            if self.model.follower.code == code:
+                return
             self.step(self.model.follower.position + (3 if forward else -3))
+        assert self.model.follower.code == code, f"code {code} not reached in {limit} windows"
 
 
 def frozen(reduced=True, keep_coefficients=True, seed=9, **writes):

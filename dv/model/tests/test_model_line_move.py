@@ -431,9 +431,8 @@ def test_block_overrides_the_data_announcement():
     steered = edge_run(True, **{"0x1C": 5000})
     cfg = steered.model.cfg
     cfg.write(0x1C, 1)
-    while not (steered.model.state == 6 and steered.model.count >= 32):
-        steered.hold(1)
-    announce = steered.window
+    announce = steered.hold_until(lambda: steered.model.state == 6 and steered.model.count >= 32,
+                                  limit=100)
     steered.step(steered.model.follower.position + 40, data_start=1)
     steered.hold(40)
     states = steered.run.loops["state"]

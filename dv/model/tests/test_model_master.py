@@ -177,18 +177,20 @@ def test_slave_role_has_no_follower():
 
 
 def test_restart_clears_the_follower_and_walks_the_line_back():
-    cfg = master_config(acquire=4, **{"0x1C": 1200, "0xD8": 1})
+    # FFE up to window 1202, NEXT 1203, DFE 1204..1207 and a failed export check.
+    # MSE_SHIFT 0 gives S = 4, so the four DFE windows are enough for the check to count
+    cfg = master_config(acquire=4, **{"0x1C": 1200, "0x24": 4, "0x58": 0, "0xD8": 1})
     steered = Steered(cfg)
-    steered.walk_to_code(1023, True)
+    steered.walk_to_code(1023, True, limit=1100)
     forward = steered.cross(True)
     # The realignment keeps Q low up to S + 40, and acquisition counts only
     # the windows in which the loop runs
     steered.hold(60)
     assert steered.run.out[-1].phase_acquired == 1
-    while steered.model.state != 1:
-        steered.hold(1)
-    while steered.model.state != 3:
-        steered.hold(1)
+    restart = steered.hold_until_state(1, limit=200)
+    assert restart == 1208
+    # 19 AGC windows after the restart and one echo window
+    assert steered.hold_until_state(3, limit=40) == restart + 20
     out = steered.run.out
     W = [T for T, o in enumerate(out) if o.debug["restart"]]
     assert len(W) == 1 and out[W[0]].seq_state == 1
@@ -212,13 +214,15 @@ def test_restart_clears_the_follower_and_walks_the_line_back():
 
 @pytest.mark.parametrize("early", [0, 1])
 def test_line_move_next_to_the_restart_clear(early):
-    # FFE 3..32, NEXT 33, DFE 34, failed export check, restart window 35
-    steered = frozen(**{"0x1C": 30, "0xD8": 1})
+    # FFE 3..29, NEXT 30, DFE 31..34, failed export check, restart window 35. MSE_SHIFT 0
+    # gives S = 4, so the four DFE windows are enough for the export check to count
+    steered = frozen(**{"0x1C": 27, "0x24": 4, "0x58": 0, "0xD8": 1})
     steered.hold(34 - early)
     steered.step(steered.model.follower.position - 40)
     steered.hold(20)
     states = steered.run.loops["state"]
-    assert states[34] == 5 and states[35] == 1
+    assert states[30] == 4 and states[31:35] == [5] * 4 and states[35] == 1
+    assert [T for T, o in enumerate(steered.run.out) if o.debug["restart"]] == [35]
     event = steered.events[0]
     assert event.window == 35 - early and not event.forward
     held = steered.run.coefficients
@@ -233,10 +237,8 @@ def test_line_move_next_to_the_restart_clear(early):
 
 def test_no_crossing_from_export_to_the_end_of_the_data_settle():
     steered = Steered(master_config(**{"0x1C": 10}))
-    steered.walk_to_code(5, True)
-    while steered.model.state != 6:
-        steered.hold(1)
-    export = steered.window
+    steered.walk_to_code(5, True, limit=10)
+    export = steered.hold_until_state(6, limit=40)
     announce = steered.announce(-40)
     steered.hold(80, -40)
     states = steered.run.loops["state"]
