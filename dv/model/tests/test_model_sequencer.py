@@ -61,13 +61,17 @@ def test_status_register_and_irq():
     for T in range(10):
         out = model.step(ZERO, ZERO, data_start=int(T == 7))
         irq.append(out.irq)
+        # Slave role with TED_GEAR.STEP 0, so FREQ_LOCKED follows the release, which the
+        # first FFE window (3) gives with the MSE at 0 under 2^TED_HOLD.LEVEL
+        if T in (3, 4):
+            assert cfg.read(0x08) >> 10 & 1 == (T == 4), T
         if T == 6:
             # The alignment is final from the window after the first DFE window
-            assert cfg.read(0x08) == 6 | 1 << 4 | 1 << 5 | 1 << 11
+            assert cfg.read(0x08) == 6 | 1 << 4 | 1 << 5 | 1 << 10 | 1 << 11
             # export entered, and the state changed
             assert cfg.read(0x0C) == 1 | 8
             cfg.write(0x0C, 1 | 8)
-    assert cfg.read(0x08) == 7 | 1 << 5 | 1 << 6 | 1 << 11
+    assert cfg.read(0x08) == 7 | 1 << 5 | 1 << 6 | 1 << 10 | 1 << 11
     assert cfg.read(0x0C) == 2 | 8
     assert irq[:6] == [0] * 6 and irq[6] == 1 and irq[7] == 0 and irq[8] == 1
 
