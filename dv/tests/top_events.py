@@ -137,7 +137,11 @@ class NoisyStartupRestart(LorTest):
         await env.start_bench()
         for name in THRESHOLDS:
             record = await env.read(name)
-            check(record.data == regmap.BY_NAME[name].reset and record.data != 0,
+            check(record.data == regmap.BY_NAME[name].reset,
+                  f"{name} reads 0x{record.data:08X} before the start, reset value "
+                  f"0x{regmap.BY_NAME[name].reset:08X}")
+            # The echo phase runs to its duration at reset, and every other threshold is on
+            check((record.data == 0) == (name == "MSE_THRESH_ECHO"),
                   f"{name} reads 0x{record.data:08X} before the start")
         await program(env, {**self.durations, "IRQ_ENABLE": regmap.IRQ_RESTART})
         await env.write("CTRL", regmap.CTRL_START)
@@ -185,34 +189,68 @@ class ShortestStartup(LorTest):
 
 
 # One-window phases but for a DFE phase as long as the shortest average, so that the
-# export check counts. Nine windows a round walk the restart through every round phase.
-CHECKED_PHASES = {**ONE_WINDOW_PHASES, "DURATION_DFE": 5, "MSE_CTRL": 0}
+# export check counts
+CHECKED_DFE = 5
+CHECKED_PHASES = {**ONE_WINDOW_PHASES, "DURATION_DFE": CHECKED_DFE, "MSE_CTRL": 0}
+# Shortest AGC state after a start-up restart, whatever DURATION_AGC holds
+RESTART_AGC_FLOOR = 19
+
+
+def checked_states(start, last):
+    """States of the checked start-up from the window that holds START up to `last`,
+    with the windows that begin a start-up restart."""
+    states, restarts = {start: IDLE}, []
+    agc, window = 1, start + 1
+    while window <= last:
+        phases = [AGC] * agc + [ECHO, FFE, NEXT] + [DFE] * CHECKED_DFE
+        for offset, state in enumerate(phases):
+            states[window + offset] = state
+        window += len(phases)
+        restarts.append(window)
+        agc = RESTART_AGC_FLOOR
+    return {w: s for w, s in states.items() if w <= last}, [w for w in restarts if w <= last]
 
 
 class RestartInClearRound(LorTest):
-    """Short adaptation phases and a failed export check restart the start-up every
-    nine windows, so restart windows fall inside the clear round of the restart
-    before them."""
+    """Short adaptation phases and a failed export check restart the start-up in
+    every round, so restart windows and their clear rounds fall in every round phase.
+    The AGC state after a restart lasts 19 windows, so a round takes 27 windows and
+    every clear round lands inside the AGC state of its own restart."""
 
     def configure(self, env):
         env.make_source = lambda run: RandomSource(47 + run)
 
     async def body(self):
         env = self.env
+        log = StateLog(env)
         await env.start_bench()
         # An MSE_SHIFT of 0 makes the MSE the last squared error, so the export check
         # fails from the first round on
         await program(env, {**CHECKED_PHASES, "MSE_THRESH_DATA": 1})
-        await env.write("CTRL", regmap.CTRL_START)
+        record = await env.write("CTRL", regmap.CTRL_START)
+        start = record.window + (2 if record.slot == 2 else 1)
         await env.pins.cycles(3 * 480)
 
         # The scoreboard checks every read against the model
-        restarts = (await env.read("RESTARTS")).data
-        check(restarts >= 50, f"RESTARTS {restarts} after 480 windows of nine-window rounds")
+        restarts = await env.read("RESTARTS")
+        states, expected = checked_states(start, restarts.window)
+        check(restarts.data == len(expected),
+              f"RESTARTS {restarts.data} in window {restarts.window}, expected "
+              f"{len(expected)} with restart windows {expected}")
+        phases = {window % 4 for window in expected}
+        check(len(expected) >= 16 and phases == {0, 1, 2, 3},
+              f"restart windows {expected} do not cover every round phase")
         for block, number, tap in SAMPLE_TAPS:
             record = await env.read(regmap.coef_address(block, number, tap))
             check(not record.slverr, f"{block} {number} tap {tap}: PSLVERR on a valid tap")
-        self.results["restarts"] = restarts
+
+        # The tap reads take many windows, so the log holds every window up to the count
+        for window, state in states.items():
+            check(log.states.get(window) == state,
+                  f"state {log.states.get(window)} in window {window}, the start-up with "
+                  f"START held from window {start} gives {STATE_NAMES[state]}")
+        self.results["restarts"] = restarts.data
+        self.results["restart windows"] = expected
 
 
 class Interrupts(LorTest):
@@ -321,9 +359,9 @@ RESET_CYCLES = 8
 COUNTER_ADC = (1023, -1024, 1022, -1023)
 CLIPPING = (True, True, False, False)
 # Short adaptation phases and a failed export check, so the start-up restarts every
-# sixteen windows. The AGC phase of eight windows lets every restart clear round land
-# before the next restart window.
-RESTART_AGC = 8
+# 27 windows. DURATION_AGC at the floor of the AGC state after a restart keeps the
+# first round, which starts from idle, as long as the others.
+RESTART_AGC = RESTART_AGC_FLOOR
 RESTART_DFE = 5
 RESTART_PERIOD = RESTART_AGC + 3 + RESTART_DFE
 SHORT_PHASES = {"DURATION_AGC": RESTART_AGC, "DURATION_ECHO": 1, "DURATION_FFE": 1,
