@@ -30,6 +30,9 @@ LAT_OUT = 12
 SWITCH_WINDOW = 24
 CLIP_WINDOW = 24
 AGC_BLOCK = 256
+# Shortest AGC state after a start-up restart, so the walk back of the line is
+# done before the first echo update reads it
+RESTART_AGC_WINDOWS = 19
 ADC_MIN = -1024
 ADC_MAX = 1023
 RING = 1024
@@ -161,6 +164,7 @@ class FloatModel:
 
         self.state = IDLE
         self.count = 0
+        self.restart_agc = False
         self.switch_index = [None] * PAIRS
         self.aligner = Aligner()
 
@@ -475,6 +479,7 @@ class FloatModel:
         state = self.state
         following = state
         trusted = self.count + 1 >= 2 ** (cfg.mse_shift + 2)
+        restarted = False
 
         def below(threshold):
             return threshold == 0 or bool(np.all(mse < threshold))
@@ -484,17 +489,21 @@ class FloatModel:
                 following = AGC
         elif AGC <= state <= DFE:
             duration = (cfg.dur_agc, cfg.dur_echo, cfg.dur_ffe, cfg.dur_next, cfg.dur_dfe)[state - AGC]
+            floor = RESTART_AGC_WINDOWS if state == AGC and self.restart_agc else 1
             threshold = 0 if state == AGC else cfg.mse_threshold[state - ECHO]
             converged = threshold != 0 and trusted and below(threshold)
-            if self.count + 1 >= max(duration, 1) or converged:
+            if self.count + 1 >= max(duration, floor) or converged:
                 following = state + 1
                 if state == DFE and trusted and not below(cfg.mse_threshold[-1]):
                     following = AGC
+                    restarted = True
                     self._restart(cfg)
         elif state == EXPORT and data_start:
             following = DATA
             align = self.align_held
             self.switch_index = [T + ANNOUNCE_LEAD - LAT_OUT - cfg.skew[p] + align[p]
                                  for p in range(PAIRS)]
+        # The AGC state that a restart window begins lasts at least RESTART_AGC_WINDOWS
+        self.restart_agc = restarted or (self.restart_agc and following == AGC)
         self.count = 0 if following != state else self.count + 1
         self.state = following

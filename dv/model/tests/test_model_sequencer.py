@@ -1,7 +1,9 @@
 import numpy as np
+import pytest
 
 from model_drive import Run, freeze_all, short_config
 from lormodel import Config, RefModel
+from lorfloat import FloatModel
 
 ZERO = [0] * 4
 
@@ -110,3 +112,33 @@ def test_group_enables_follow_state():
     assert table[6][0] == [True, True, True, True, False]
     freeze_all(cfg)
     assert [model._group(cfg.settings(), g)[0] for g in range(5)] == [False] * 5
+
+
+@pytest.mark.parametrize("agc", [1, 19, 25])
+def test_float_model_holds_the_agc_state_after_a_restart(agc):
+    # MSE_SHIFT 0 and a DFE phase of S = 4 windows, so the export check fails on
+    # random words. The start waits for the first error.
+    writes = {"0x58": 0, "0xD8": 1}
+    rng = np.random.default_rng(3)
+    adc = rng.integers(-300, 300, (140, 4)).tolist()
+    sequences = []
+    for model_class in (RefModel, FloatModel):
+        cfg = short_config(agc=agc, dfe=4, start=False, **writes)
+        model = model_class(cfg, reduced=True)
+        states = []
+        for T, words in enumerate(adc):
+            if T == 12:
+                cfg.write(0x04, 1)
+            out = model.step(words, ZERO)
+            states.append(out.seq_state if model_class is RefModel else out["seq_state"])
+        sequences.append(states)
+
+    # START is held from window 12, the first AGC state keeps its plain duration and
+    # every one after a restart lasts max(DURATION_AGC, 19) windows
+    expected = [0] * 13
+    length = agc
+    while len(expected) < len(adc):
+        expected += [1] * length + [2, 3, 4] + [5] * 4
+        length = max(agc, 19)
+    assert sequences[0] == expected[:len(adc)]
+    assert sequences[1] == expected[:len(adc)]
