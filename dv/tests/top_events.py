@@ -95,7 +95,8 @@ class StartupRestart(LorTest):
         check(env.pins.sample.irq == 1, "irq_o low with RESTART pending and enabled")
 
         # Every coefficient reads 0 once the clear round has landed
-        clear_round = restart + 1 + (-(restart + 1)) % 4
+        # The clear round begins at the first window of round phase 0 after W + 3
+        clear_round = restart + 4 + (-(restart + 4)) % 4
         await env.pins.until_window(clear_round + CLEAR_LAND)
         after = await self.read_sample(env)
         for (block, number, tap), (value, window) in after.items():
