@@ -458,9 +458,14 @@ specification, and the models, the RTL and the unit tests changed with it.
        replaced that round in the model and in the LMS checker, while the
        engine made both, as specified.
      - Medium
-     - The model and the checker keep one clear round per restart.
-     - Model test ``test_a_restart_inside_a_clear_round_keeps_that_round``,
-       top-level ``restart_in_clear_round``
+     - The model and the checker keep one clear round per restart. Since
+       the AGC state after a restart lasts at least 19 windows (R5-7), the
+       next restart comes at ``W + 20`` at the earliest and the clear round
+       ends by ``W + 10``, so the case can no longer arise in the design.
+     - Model test ``test_a_restart_inside_a_clear_round_keeps_that_round``
+       (with a forced block). Top-level ``back_to_back_restarts`` checks
+       restart windows and clear rounds in every round phase under the
+       19-window AGC state
 
 Review of the line move, the slave frequency and the symbol alignment
 ---------------------------------------------------------------------

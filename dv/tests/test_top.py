@@ -133,8 +133,8 @@ def test_shortest_startup():
     run_top("top_events", "lor_reduced.f", "top_reduced", testcase="shortest_startup")
 
 
-def test_restart_in_clear_round():
-    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="restart_in_clear_round")
+def test_back_to_back_restarts():
+    run_top("top_events", "lor_reduced.f", "top_reduced", testcase="back_to_back_restarts")
 
 
 @pytest.mark.slow

@@ -212,7 +212,7 @@ def checked_states(start, last):
     return {w: s for w, s in states.items() if w <= last}, [w for w in restarts if w <= last]
 
 
-class RestartInClearRound(LorTest):
+class BackToBackRestarts(LorTest):
     """Short adaptation phases and a failed export check restart the start-up in
     every round, so restart windows and their clear rounds fall in every round phase.
     The AGC state after a restart lasts 19 windows, so a round takes 27 windows and
@@ -553,8 +553,8 @@ async def shortest_startup(dut):
 
 
 @cocotb.test()
-async def restart_in_clear_round(dut):
-    await run_uvm_test(RestartInClearRound)
+async def back_to_back_restarts(dut):
+    await run_uvm_test(BackToBackRestarts)
 
 
 @cocotb.test()
