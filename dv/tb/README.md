@@ -72,7 +72,7 @@ computation on the plant.
 | `test_master[two_backward]` | reduced | Random taps written into the echo cancellers of pairs 1 and 2 and the NEXT cancellers of pair 1, then two backward crossings and one forward. Line offsets 0, -1, -2 and -1, every tap reads back unchanged, and in every window from the first crossing on the model's 16 estimates equal the convolution of the read-back taps with our transmit words at that window's line offset | 95 s processor, 3,589 windows |
 | `test_master[frozen_round_trip]` | reduced | Every group held by a start state of 15 (FREEZE would hold the crossings too), random taps in every block of pair 3. Every tap reads the same after a backward crossing and after the crossing straight back | 60 s processor, 2,174 windows |
 | `test_master[skewed_swap]` | reduced | Pair 2 twelve symbols ahead of the others, `PAIR_MAP` changed in export and again while a backward realignment is on its way out. Each pair's placeholder leaves exactly its depth in reads after an unskewed pair's | 25 s processor, 615 windows |
-| `test_master[steady_code]` | reduced | Reset slew limit and deadband in data mode. Once `PHASE_ACQUIRED` sets, no reversal of the code in 3,000 windows. Fails at present with two reversals (steps -1, -1, -1, -1, +1, -1, -1, -1), bit-exact with the model | 243 s processor |
+| `test_master[steady_code]` | reduced | Reset slew limit and deadband in data mode. Once `PHASE_ACQUIRED` sets, no reversal of the code in 3,000 windows. | 243 s processor |
 | `test_master[path_length]` | reduced | A backward then a forward realignment (design review DR-8). The line offset returns, the outputs return to one read per window and index `n` leaves in window `n + 12 + d_p - a_p` | 30 s processor, 900 windows |
 | `test_master[hold_search]` | reduced | A held loop flips phi by half a symbol. The code walks between two phases 512 codes apart and rests within the deadband of each, with no realignment, no line move and no `LINE_BLOCK` | 139 s processor |
 | `test_master[blocked_edge]` | reduced | Backward crossings to a line offset of -2, where the next one is blocked. In data `STATUS.LINE_BLOCK` holds and the LINE_BLOCK interrupt fires, with no restart. An MSE-alarm retrain into echo then restarts the start-up on the same block, and the offset walks back to 0 from the fifth window after the restart window | 83 s processor, 2,699 windows |
