@@ -281,9 +281,9 @@ restart counter and missed six whose X never reaches an output.
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
 | Most top-level crossing cases run without a working link | Seven crossing cases in `make test` drive the follower with a held reference-pair ADC word and no working link (`dv/tb/README.md`). Only `cross_both_ways_link` and `path_length_link` (slow) cross on a working link, once each way. Two crossings in the same direction on a working link, a block at +2 in data and a block at -2 before data are not reached at the top level |
-| With `DURATION_DFE` under 3 an alignment move can land in the export state, and with `DURATION_AGC` under 19 echo updates read regressors during the walk back after a restart (R5-4, R5-7) | The reset values keep both far away. A diagnostics search started during the walk back reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
+| With `DURATION_DFE` under 3 an alignment move can land in the export state (R5-4) | The reset values keep it far away. A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
 | A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
-| At 100 m the far end's echo tail reaches past the last echo tap at both line-offset limits | -30.7 to -37.0 dB against the 41.1 dB limit of the span check, and about -31.7 dB at nominal, so it is the span's length rather than the offset. `test_channel.py` marks that case expected to fail |
+| At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.7 to -37.0 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | The full-size top-level runs and `make synth` are on the RTL this landing started from | Both full-size runs and the synthesis passed there. This landing then changed `lor_lms` (the carry rule), `lor_ted` (the crossing hysteresis), `lor_seq` (the settled export check), `lor_slicer` (the switch window after a retrain from data) and three reset values of `lor_csr`, and a full-size run takes over two hours on the shared machine, so none was repeated. The worst setup path has +1.0 ps before placement |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
