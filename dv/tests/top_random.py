@@ -9,6 +9,22 @@ from top_common import check, program
 
 STATUS_READS = ["STATUS", "PGA", "PHASE"] + [f"{kind}_{p}" for kind in ("MSE", "COUNT", "GAIN")
                                             for p in range(4)]
+AGC, ECHO = 1, 2
+DATA = 7
+
+# Start-ups of these phase lengths on the short channels end the DFE phase with
+# every MSE between about 2^15 and 2^22 in model runs, so thresholds drawn from
+# that span end some phases early and fail some export checks.
+LEVEL_BITS = (15, 22)
+# The shortened start-up after a restart, with room left for export and data
+RESTART_DURATIONS = (100, 200)
+RESTART_AGC_MAX = 40
+
+
+def random_level(rng, low, high):
+    """Even odds for every octave from 2^low up to 2^high."""
+    octave = rng.randrange(low, high)
+    return rng.randrange(1 << octave, 2 << octave)
 
 
 class RandomClosedLoop(LorTest):
@@ -45,13 +61,36 @@ class RandomClosedLoop(LorTest):
             "DURATION_DFE": rng.randrange(150, 400),
             "DURATION_REFRESH": rng.randrange(10, 60),
             "IRQ_ENABLE": rng.randrange(8),
+            "MSE_THRESH_FFE": rng.choice((0, random_level(rng, *LEVEL_BITS))),
+            "MSE_THRESH_NEXT": rng.choice((0, random_level(rng, *LEVEL_BITS))),
+            "MSE_THRESH_DFE": rng.choice((0, random_level(rng, *LEVEL_BITS))),
+            "MSE_THRESH_DATA": 0 if rng.random() < 0.25 else random_level(rng, 16, 23),
         }
+
+    def restart_setup(self):
+        """Writes after a start-up restart. The export check is turned off and the
+        phases are shortened, so that the second start-up reaches data in the
+        windows left. DURATION_AGC may fall under the 19-window floor of a restart."""
+        rng = self.rng
+        setup = {"MSE_THRESH_DATA": 0, "DURATION_AGC": rng.randrange(1, RESTART_AGC_MAX)}
+        for phase in ("ECHO", "FFE", "NEXT", "DFE"):
+            setup[f"DURATION_{phase}"] = rng.randrange(*RESTART_DURATIONS)
+        return setup
 
     async def body(self):
         env = self.env
         rng = self.rng
         states = set()
-        env.scoreboard.window_hooks.append(lambda run, window, out: states.add(out.seq_state))
+        restarts = []
+        last_state = [0]
+
+        def follow(run, window, out):
+            states.add(out.seq_state)
+            if out.seq_state == AGC and last_state[0] >= ECHO:
+                restarts.append(window)
+            last_state[0] = out.seq_state
+
+        env.scoreboard.window_hooks.append(follow)
         await env.start_bench()
         setup = self.random_setup()
         await program(env, setup)
@@ -63,8 +102,12 @@ class RandomClosedLoop(LorTest):
 
         # Half of the seeds go through quiet and refresh once in data mode
         lpi_pending = rng.random() < 0.5
+        handled = 0
         while env.run.model.window < self.windows:
             await env.pins.cycles(rng.randrange(3, 90))
+            if len(restarts) > handled:
+                handled = len(restarts)
+                await program(env, self.restart_setup())
             choice = rng.random()
             if choice < 0.6:
                 await env.read(rng.choice(STATUS_READS), finish_slot=rng.choice((None, 0, 1, 2)))
@@ -81,9 +124,10 @@ class RandomClosedLoop(LorTest):
 
         self.results["windows"] = env.run.model.window
         self.results["clipped words"] = env.run.clips.count
-        check(env.scoreboard.last_out.seq_state >= 7,
-              f"run ended in state {env.scoreboard.last_out.seq_state}, before data mode")
         self.results["states seen"] = sorted(states)
+        self.results["restart windows"] = restarts
+        check(env.scoreboard.last_out.seq_state >= DATA,
+              f"run ended in state {env.scoreboard.last_out.seq_state}, before data mode")
 
 
 @cocotb.test()
