@@ -172,7 +172,7 @@ gives each run's command and state of the code.
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-59.5 and -60.7 dB). 100 m: not met, -30.7 to -37.0 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with this landing's reset values (261 s) | `make test` (`dv/targets/test_link.py`) |
 | Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU), and the slow slave-role case at +100 ppm matched through a start-up and two code wraps in data | `make test`, `make test-full` |
-| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the RTL this landing started from (transmit-line realignment, per-pair alignment, slave-role gears): both runs matched the model on every output, 100 m in 9,627 s and the 10 m start-up in 8,542 s, each with its full-size build, on the loaded machine. Not re-run on this landing's changes to `lor_lms`, `lor_ted`, `lor_seq`, `lor_slicer` and `lor_csr` (known issues) | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS: both runs matched the model on every output with every checker on, the first 30,000 windows on 100 m in 2,734 s and the 10 m start-up (data from window 18,035, 20,040 windows) in 2,343 s, each with its own full-size build, side by side on the shared machine. They ran on this landing's RTL before the 19-window AGC state after a restart, which neither run reaches because neither restarts | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
 | Formal: deskew FIFO order and depth | proof | PASS, k-induction at depth 3, full size (depths 0 to 14, 16 entries). The cover task reaches a read at depth 14 | `make formal` (`deskew`) |
@@ -284,7 +284,6 @@ restart counter and missed six whose X never reaches an output.
 | With `DURATION_DFE` under 3 an alignment move can land in the export state (R5-4) | The reset values keep it far away. A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
 | A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.7 to -37.0 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
-| The full-size top-level runs and `make synth` are on the RTL this landing started from | Both full-size runs and the synthesis passed there. This landing then changed `lor_lms` (the carry rule), `lor_ted` (the crossing hysteresis), `lor_seq` (the settled export check), `lor_slicer` (the switch window after a retrain from data) and three reset values of `lor_csr`, and a full-size run takes over two hours on the shared machine, so none was repeated. The worst setup path has +1.0 ps before placement |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation`, which was not re-run after the restart test changes. RESTARTS would need 786,000 windows, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
