@@ -21,6 +21,15 @@ def short_config(agc=1, echo=1, ffe=1, nxt=1, dfe=1, start=True, **writes):
     return cfg
 
 
+def step_until(step, done, limit, awaited):
+    """Calls step() once a window until done() is true, failing the test after limit windows."""
+    for _ in range(limit):
+        if done():
+            return
+        step()
+    assert done(), f"still waiting for {awaited} after {limit} windows"
+
+
 def freeze_all(cfg):
     for addr in (0x30, 0x34, 0x38, 0x3C, 0x40):
         cfg.write(addr, cfg.read(addr) | 1 << 31)

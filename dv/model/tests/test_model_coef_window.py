@@ -1,11 +1,13 @@
 import numpy as np
 import pytest
 
-from model_drive import Run, freeze_all, random_words, short_config
+from model_drive import Run, freeze_all, random_words, short_config, step_until
 from lormodel import RefModel
 from lormodel.slots import FFE_MAIN, FFE_PRECURSOR, TX_AGE
 
 ZERO = [0] * 4
+# A read answers within 17 access cycles, so six windows
+READ_WINDOWS = 6
 
 
 def _echo_run(count, seed=4, **writes):
@@ -17,9 +19,19 @@ def _echo_run(count, seed=4, **writes):
 
 
 def _step_to(run, adc, tx, window):
-    while run.model.window < window:
+    def step():
         T = run.model.window
         run.step(adc[T], tx[T])
+
+    step_until(step, lambda: run.model.window >= window, window - run.model.window,
+               f"window {window}")
+
+
+def _await_read(model, access):
+    # Twice the longest read, counted from the window of its first access cycle
+    limit = access.request // 3 + 2 * READ_WINDOWS - model.window
+    step_until(lambda: model.step(ZERO, ZERO), lambda: access.rdata is not None, limit,
+               f"the read of {access.addr:#x}")
 
 
 @pytest.mark.parametrize("addr,block", [
@@ -35,8 +47,7 @@ def test_read_decode(addr, block):
         getattr(model, group).shape) - 50})
     access = model.coef_request(addr, write=False, window=0, slot=0)
     assert not access.err
-    while access.rdata is None:
-        model.step(ZERO, ZERO)
+    _await_read(model, access)
     assert access.rdata == (row * getattr(model, group).shape[1] + column - 50) & 0xFFFFFFFF
 
 
@@ -125,8 +136,7 @@ def test_sign_extension_of_a_tail_word():
     model = RefModel(short_config(start=False))
     write = model.coef_request(0x8000 + 4 * 40, True, 0x00080000, window=0, slot=0)
     read = model.coef_request(0x8000 + 4 * 40, False, window=write.done_window + 3, slot=0)
-    while read.rdata is None:
-        model.step(ZERO, ZERO)
+    _await_read(model, read)
     assert model.ec_tail[0, 8] == -(1 << 19)
     assert read.rdata == 0xFFF80000
 

@@ -2,8 +2,11 @@ import numpy as np
 import pytest
 
 from master_drive import Steered, idle_groups, main_tap_model, master_config
+from model_drive import step_until
 
 MAIN_TAPS = (4, 6)
+# Twice the 1024 codes of a walk at SLEW 1, for the holds after a crossing
+WALK_LIMIT = 2 * 1024
 
 
 @pytest.fixture(scope="module", params=MAIN_TAPS)
@@ -166,9 +169,12 @@ def test_two_backward_realignments_never_overflow():
     steered.hold(30)
     first = steered.cross(False)
     peak = []
-    while steered.model.follower.code != 0:
+
+    def walk_back():
         steered.step(steered.model.follower.position - 3)
         peak.append(max(u - d - 1 for u, d in zip(steered.model.output_side.unread, SKEW)))
+
+    step_until(walk_back, lambda: steered.model.follower.code == 0, WALK_LIMIT, "code 0")
     second = steered.cross(False)
     for _ in range(60):
         steered.hold(1)

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from model_drive import Run, freeze_all, short_config
+from model_drive import Run, freeze_all, short_config, step_until
 from test_model_line_move import edge_run, push, restart_windows
 from lormodel import RefModel
 from lormodel.slots import (FFE_MAIN, FFE_PRECURSOR, PHASES, SLOTS, Sizes, dfe_entry, ffe_entry,
@@ -13,6 +13,8 @@ MSE_THRESH_FFE = 0xCC
 MSE_THRESH_DATA = 0xD8
 DURATION_AGC = 0x14
 RESTART_AGC = 19
+# Margin on the programmed phases for the first training error and the export check
+PHASE_MARGIN = 32
 
 
 def _states(cfg, count, data_start=None):
@@ -190,8 +192,9 @@ def test_a_restart_inside_a_clear_round_keeps_that_round():
     model.set_coefficients(**preload)
     run.run([ZERO] * 10, [ZERO] * 10)
     cfg.write(0x04, cfg.read(0x04) | 1)
-    while not run.out[-1].debug["restart"]:
-        run.step(ZERO, ZERO)
+    # AGC, echo, FFE and NEXT of one window each and the DFE phase of four
+    step_until(lambda: run.step(ZERO, ZERO), lambda: run.out[-1].debug["restart"],
+               1 + 1 + 1 + 1 + 4 + PHASE_MARGIN, "the first restart")
     first = len(run.out) - 1
     clear = first + 4 + (-(first + 4)) % 4
     force_block(model, {clear})
@@ -271,8 +274,8 @@ def test_agc_from_idle_keeps_its_plain_duration():
 def test_restart_floor_uses_the_duration_held_in_the_window(agc, offset, value, length):
     run = Run(short_config(agc=agc, echo=1, ffe=7, nxt=1, dfe=4,
                            **{hex(MSE_THRESH_DATA): 1, "0x58": 0}))
-    while not run.out or not run.out[-1].debug["restart"]:
-        run.step(ZERO, ZERO)
+    step_until(lambda: run.step(ZERO, ZERO), lambda: run.out and run.out[-1].debug["restart"],
+               max(agc, 1) + 1 + 7 + 1 + 4 + PHASE_MARGIN, "the first restart")
     W = len(run.out) - 1
 
     # DURATION_AGC takes the new value from window W + offset
