@@ -6,6 +6,10 @@ import json
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "coverage"))
+
+from report import merge_cover_points  # noqa: E402
+
 
 def point_files(folder):
     """Cover point files of the passing runs in a coverage data folder, or every
@@ -19,18 +23,6 @@ def point_files(folder):
     return files, len(files)
 
 
-def merge(files):
-    merged = {}
-    for path in files:
-        for name, entry in json.loads(path.read_text()).items():
-            if "bins" not in entry:
-                continue
-            bins = merged.setdefault(name, {})
-            for key, value in entry["bins"].items():
-                bins[key] = bins.get(key, 0) + value
-    return merged
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=Path,
@@ -39,7 +31,7 @@ def main():
     args = parser.parse_args()
 
     files, runs = point_files(args.folder)
-    merged = merge(files)
+    merged = merge_cover_points(files)
     lines = []
     if not merged:
         lines.append(f"functional coverage: no cover point file from a passing top-level run "
