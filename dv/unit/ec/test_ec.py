@@ -16,7 +16,8 @@ UNIT_ENV = {"PYTHONPATH": str(lorsim.DV / "unit" / "ec") + ":" + str(lorsim.DV)}
 
 def run_unit(unit, size, test_module):
     defines = {"LOR_REDUCED": 1} if size == "reduced" else {}
-    sources = SOURCES + [RTL / f"{unit}.sv", BENCH / f"{unit}_unit_top.sv"]
+    sources = SOURCES + [RTL / f"{unit}.sv", BENCH / "lor_txline_unit_front.sv",
+                         BENCH / f"{unit}_unit_top.sv"]
     sources += [RTL / "chk" / name for name in CHECKERS]
     # Only the canceller and line checkers are compiled, because the shared
     # checker list also binds into units that this bench does not build.
