@@ -565,27 +565,23 @@ async def restart_agc_floor(dut):
     # Six checks, two restarts in each of the four blocked states and three checks
     assert restarts == 6 + 2 * 4 + 3, restarts
 
+    async def retrain(duration):
+        regs[DURATION_ADDRS[AGC]] = duration
+        inputs["mse"] = [0, 0, 0, 0]
+        await run_until(run, lambda: run.model.state == EXPORT)
+        inputs["data_start"] = 1
+        await run.window()
+        inputs["data_start"] = 0
+        inputs["mse"] = [0, 0, 4000, 0]
+        await run_until(run, lambda: run.model.state != DATA)
+
     # A retrain into AGC is not a restart, so its AGC state keeps the plain duration
-    regs[DURATION_ADDRS[AGC]] = 1
-    inputs["mse"] = [0, 0, 0, 0]
-    await run_until(run, lambda: run.model.state == EXPORT)
-    inputs["data_start"] = 1
-    await run.window()
-    inputs["data_start"] = 0
-    inputs["mse"] = [0, 0, 4000, 0]
-    await run_until(run, lambda: run.model.state != DATA)
+    await retrain(1)
     assert run.model.state == AGC and run.model.restart == 0 and run.model.retrains == 1
     assert await agc_length(run) == 1
 
     # A block inside a retrain's AGC state restarts with the floor
-    regs[DURATION_ADDRS[AGC]] = 5
-    inputs["mse"] = [0, 0, 0, 0]
-    await run_until(run, lambda: run.model.state == EXPORT)
-    inputs["data_start"] = 1
-    await run.window()
-    inputs["data_start"] = 0
-    inputs["mse"] = [0, 0, 4000, 0]
-    await run_until(run, lambda: run.model.state != DATA)
+    await retrain(5)
     assert run.model.state == AGC and run.model.retrains == 2
     assert await agc_length(run, blocks=(2,)) == 3 + RESTART_AGC
     assert run.model.restarts == restarts + 1
