@@ -319,6 +319,17 @@ async def run_until(run, condition, limit=400):
     raise AssertionError("condition not reached")
 
 
+async def retrain_from_data(run):
+    """Enters data from export, then fails the MSE of pair 2 until data is left."""
+    run.inputs["mse"] = [0, 0, 0, 0]
+    await run_until(run, lambda: run.model.state == EXPORT)
+    run.inputs["data_start"] = 1
+    await run.window()
+    run.inputs["data_start"] = 0
+    run.inputs["mse"] = [0, 0, 4000, 0]
+    await run_until(run, lambda: run.model.state != DATA)
+
+
 @cocotb.test()
 async def early_end_after_settle(dut):
     """With every MSE below the threshold from the start, each adaptation phase
@@ -421,13 +432,7 @@ async def alarm_holdoff_settle_and_retrain(dut):
     assert windows == 7 + 5 and run.model.retrains == 2 and run.model.mse_alarm == 0b1001
     # Out-of-range targets retrain from the echo phase
     regs[ALARM_CTRL] = 1 << 31 | 12 << 16 | 1
-    inputs["mse"] = [0, 0, 0, 0]
-    await run_until(run, lambda: run.model.state == EXPORT)
-    inputs["data_start"] = 1
-    await run.window()
-    inputs["data_start"] = 0
-    inputs["mse"] = [0, 0, 4000, 0]
-    await run_until(run, lambda: run.model.state != DATA)
+    await retrain_from_data(run)
     assert run.model.state == ECHO and run.model.retrains == 3
 
 
@@ -565,23 +570,15 @@ async def restart_agc_floor(dut):
     # Six checks, two restarts in each of the four blocked states and three checks
     assert restarts == 6 + 2 * 4 + 3, restarts
 
-    async def retrain(duration):
-        regs[DURATION_ADDRS[AGC]] = duration
-        inputs["mse"] = [0, 0, 0, 0]
-        await run_until(run, lambda: run.model.state == EXPORT)
-        inputs["data_start"] = 1
-        await run.window()
-        inputs["data_start"] = 0
-        inputs["mse"] = [0, 0, 4000, 0]
-        await run_until(run, lambda: run.model.state != DATA)
-
     # A retrain into AGC is not a restart, so its AGC state keeps the plain duration
-    await retrain(1)
+    regs[DURATION_ADDRS[AGC]] = 1
+    await retrain_from_data(run)
     assert run.model.state == AGC and run.model.restart == 0 and run.model.retrains == 1
     assert await agc_length(run) == 1
 
     # A block inside a retrain's AGC state restarts with the floor
-    await retrain(5)
+    regs[DURATION_ADDRS[AGC]] = 5
+    await retrain_from_data(run)
     assert run.model.state == AGC and run.model.retrains == 2
     assert await agc_length(run, blocks=(2,)) == 3 + RESTART_AGC
     assert run.model.restarts == restarts + 1
