@@ -3,8 +3,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from unit_bench import pack, reset_then_clock, to_signed
 
 PAIRS = 4
 FFE_W = 14
@@ -19,18 +20,6 @@ APPLY_DELAY = 2
 
 STATE_IDLE, STATE_AGC, STATE_ECHO, STATE_FFE, STATE_NEXT = 0, 1, 2, 3, 4
 STATE_DFE, STATE_EXPORT, STATE_DATA, STATE_QUIET, STATE_REFRESH = 5, 6, 7, 8, 9
-
-
-def to_signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
-
-
-def pack(values, width):
-    word = 0
-    for i, value in enumerate(values):
-        word |= (value & ((1 << width) - 1)) << (i * width)
-    return word
 
 
 def ctrl_word(enable, dwell, minus, plus, settle, level):
@@ -242,17 +231,10 @@ async def random_training(dut):
     stimulus = Stimulus(rng)
     counts = {}
 
-    for name in ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "role_master_i",
-                 "ref_pair_i", "align_ctrl_i", "state_i", "loop_ted_i", "restart_i",
-                 "acquired_i", "freq_locked_i", "pre_i", "mse_i"]:
-        getattr(dut, name).value = 0
-    dut.rst_n.value = 1
-    await Timer(1, unit="ns")
-    dut.rst_n.value = 0
-    await Timer(3, unit="ns")
-    dut.rst_n.value = 1
-    await Timer(1, unit="ns")
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+    await reset_then_clock(dut, ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i",
+                                 "role_master_i", "ref_pair_i", "align_ctrl_i", "state_i",
+                                 "loop_ted_i", "restart_i", "acquired_i", "freq_locked_i",
+                                 "pre_i", "mse_i"])
 
     windows = 40000
     for T in range(windows):

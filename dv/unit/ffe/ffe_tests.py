@@ -4,8 +4,9 @@ table sections."""
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, Timer
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from unit_bench import pack, reset_then_clock, to_signed
 
 PAIRS = 4
 TAPS = 16
@@ -31,11 +32,6 @@ SLOTS = 3
 PHASES = 4
 
 
-def to_signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
-
-
 def sat(value, width):
     top = (1 << (width - 1)) - 1
     return max(-top - 1, min(top, value))
@@ -43,13 +39,6 @@ def sat(value, width):
 
 def rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift
-
-
-def pack(values, width):
-    word = 0
-    for i, value in enumerate(values):
-        word |= (value & ((1 << width) - 1)) << (i * width)
-    return word
 
 
 def unpack(word, count, width):
@@ -152,17 +141,9 @@ async def random_windows(dut):
     def bump(key, hit=True):
         counts[key] = counts.get(key, 0) + int(bool(hit))
 
-    for name in ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "ref_pair_i", "x_i",
-                 "coef_i", "wen_i", "realign_valid_i", "realign_forward_i", "align_apply_i",
-                 "align_later_i"]:
-        getattr(dut, name).value = 0
-    dut.rst_n.value = 1
-    await Timer(1, unit="ns")
-    dut.rst_n.value = 0
-    await Timer(3, unit="ns")
-    dut.rst_n.value = 1
-    await Timer(1, unit="ns")
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+    await reset_then_clock(dut, ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i",
+                                 "ref_pair_i", "x_i", "coef_i", "wen_i", "realign_valid_i",
+                                 "realign_forward_i", "align_apply_i", "align_later_i"])
 
     ref_pair = 0
     scale = 1

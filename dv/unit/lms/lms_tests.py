@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import lms_model as m
+from unit_bench import pack, to_signed
 
 # Packed layouts of the package structs
 GROUP_CTRL_W = 11
@@ -37,18 +38,6 @@ PORTS = {
     "slc": ("slc_lms_coef_i", "lms_slc_coef_o", "lms_slc_wen_o", m.DFE_LANES),
 }
 PORT_ROWS = {"ec": m.NUM_PAIRS, "ffe": m.NUM_PAIRS, "nx": m.NUM_NEXT, "slc": 1}
-
-
-def to_signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
-
-
-def pack(values, width):
-    word = 0
-    for i, value in enumerate(values):
-        word |= (value & ((1 << width) - 1)) << (i * width)
-    return word
 
 
 def unpack(word, width, count):
