@@ -56,7 +56,10 @@ def _sum_of_paths(freq, paths):
     # Above 2 GHz the AFE filters are 95 dB down, so the paths are summed
     # below it only to keep the build fast
     inband = freq < 2e9
-    per_metre = np.log(cable.cable(freq[inband], 1.0))
+    # Raise the cable to a fractional length with the phase unwrapped. The
+    # principal log would wrap every 99 MHz and ring on as a tone.
+    metre = cable.cable(freq[inband], 1.0)
+    per_metre = np.log(np.abs(metre)) + 1j * np.unwrap(np.angle(metre))
     distances = np.array([distance for distance, _ in paths])
     weights = np.array([weight for _, weight in paths])
     total = np.zeros_like(freq, dtype=complex)
