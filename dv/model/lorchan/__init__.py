@@ -84,9 +84,12 @@ to our own current word is zero (the AFE latency is 1.5 symbols), so
 pair. ``ch.plant.placed`` holds the echo part of each placed connector alone,
 so a test can tell where its reflection shows in the echo canceller.
 
-The full-size plant keeps 256 echo and 64 NEXT taps, beyond the cancellers'
-224 and 48, because a real cable has them. With ``reduced=True`` the cable is
-at most 10 m long and the responses are cut to exactly 32 echo and 12 NEXT
+The full-size plant keeps 1024 echo and 64 NEXT taps, far beyond the
+cancellers' 224 and 48, because a real cable has them. The echo of the far-end
+reflection at 100 m carries a skin-effect tail that decays only as t^-1.5.
+With 1024 taps the echo and NEXT that the plant leaves out stay at least 60 dB
+under the far-end signal at 1, 30 and 100 m. With ``reduced=True`` the cable
+is at most 10 m long and the responses are cut to exactly 32 echo and 12 NEXT
 taps, so the reduced cancellers can match them.
 
 Link partner

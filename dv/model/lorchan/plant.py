@@ -8,7 +8,7 @@ from . import cable
 
 NUM_PAIRS = 4
 
-ECHO_TAPS_FULL = 256
+ECHO_TAPS_FULL = 1024
 NEXT_TAPS_FULL = 64
 ECHO_TAPS_REDUCED = 32
 NEXT_TAPS_REDUCED = 12
@@ -16,6 +16,11 @@ FAR_TAPS = 96
 FAR_PHASES = 1024
 
 REDUCED_MAX_METRES = 10.0
+
+# The full-size echo is built on a longer time grid than the far end, because
+# the skin-effect tail of the far-end reflection runs for a thousand symbols
+# at 100 m and a shorter period would fold it back onto the kept taps.
+NEAR_BUILD_SYMBOLS = 4096
 
 # Transmit edge to echo and NEXT onset, in symbols. Our sampling instant at
 # phase code 0 lies up to one symbol after the edge (sample_offset), so the
@@ -93,6 +98,19 @@ def _next_transfer(freq, rng, metres, reduced, loss_db):
     return transfer * (10 ** (-loss_db / 20) / level)
 
 
+def _grid(symbols):
+    return np.fft.rfftfreq(cable.OVERSAMPLE * symbols, d=cable.SYMBOL_TIME / cable.OVERSAMPLE)
+
+
+def _pulse(freq, transfer):
+    """cable.pulse on a grid of any length."""
+    count = 2 * (freq.size - 1)
+    hold = np.zeros(count)
+    hold[:cable.OVERSAMPLE] = 1.0
+    spectrum = np.fft.rfft(hold) * transfer * cable.delay(freq, cable.LEAD_SYMBOLS)
+    return np.fft.irfft(spectrum, count)
+
+
 def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflections=()):
     """Plant of one installation.
 
@@ -109,10 +127,17 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
     freq = cable.frequency_grid()
     front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
         freq, cable.RX_FILTER_HZ, 2)
-    afe = cable.delay(freq, AFE_LATENCY)
+
+    # Near-end grid
+    near_freq = freq if reduced else _grid(NEAR_BUILD_SYMBOLS)
+    near_front = cable.butterworth(near_freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
+        near_freq, cable.RX_FILTER_HZ, 2) * cable.delay(near_freq, AFE_LATENCY)
 
     echo_taps = ECHO_TAPS_REDUCED if reduced else ECHO_TAPS_FULL
     next_taps = NEXT_TAPS_REDUCED if reduced else NEXT_TAPS_FULL
+    # Fine samples that near_at can reach, up to a shift of one symbol
+    echo_keep = (cable.LEAD_SYMBOLS + echo_taps + 3) * cable.OVERSAMPLE
+    next_keep = (cable.LEAD_SYMBOLS + next_taps + 3) * cable.OVERSAMPLE
     sample_offset = rng.uniform(0.0, 1.0)
 
     # Pairs differ in length by up to skew_percent, which sets the skew
@@ -123,23 +148,24 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
     placed = np.zeros((len(reflections), NUM_PAIRS, echo_taps))
     near_fine = {}
     for victim in range(NUM_PAIRS):
-        echo = cable.pulse(freq, front * afe * _echo_transfer(freq, rng, pair_metres[victim]))
+        echo = _pulse(near_freq, near_front * _echo_transfer(near_freq, rng, pair_metres[victim]))
         near[victim, victim] = cable.sample(echo, sample_offset, echo_taps)
         # Placed connectors draw nothing from rng, so a seed keeps its plant
         for number, path in enumerate(reflections):
-            part = cable.pulse(freq, front * afe * _sum_of_paths(freq, [path]))
+            part = _pulse(near_freq, near_front * _sum_of_paths(near_freq, [path]))
             placed[number, victim] = cable.sample(part, sample_offset, echo_taps)
             near[victim, victim] += placed[number, victim]
             echo = echo + part
-        near_fine[victim, victim] = echo
+        near_fine[victim, victim] = echo[:echo_keep]
         for aggressor in range(NUM_PAIRS):
             if aggressor == victim:
                 continue
             next_loss[victim, aggressor] = rng.uniform(35.0, 45.0)
-            coupling = _next_transfer(freq, rng, length_m, reduced, next_loss[victim, aggressor])
-            crosstalk = cable.pulse(freq, front * afe * coupling)
+            coupling = _next_transfer(near_freq, rng, length_m, reduced,
+                                      next_loss[victim, aggressor])
+            crosstalk = _pulse(near_freq, near_front * coupling)
             near[victim, aggressor, :next_taps] = cable.sample(crosstalk, sample_offset, next_taps)
-            near_fine[victim, aggressor] = crosstalk
+            near_fine[victim, aggressor] = crosstalk[:next_keep]
 
     # The current word never carries its own transmit symbol
     near[:, :, 0] = 0.0

@@ -294,3 +294,56 @@ def test_onset_lies_two_taps_after_nominal_tap_zero():
             early = np.sum(near[:, :, :LINE_AHEAD + 2] ** 2, axis=2)
             total = np.sum(near ** 2, axis=2)
             assert (early <= 1e-5 * total).all(), (length, seed, code)
+
+
+# Echo and NEXT the plant leaves out
+DROPPED_LIMIT_DB = -60.0
+REFERENCE_SYMBOLS = 8192
+
+
+def _reference_plant(length, seed):
+    """The same installation built on a grid twice as long, every tap kept."""
+    saved = plant.NEAR_BUILD_SYMBOLS, plant.ECHO_TAPS_FULL, plant.NEXT_TAPS_FULL
+    plant.NEAR_BUILD_SYMBOLS = REFERENCE_SYMBOLS
+    plant.ECHO_TAPS_FULL = plant.NEXT_TAPS_FULL = REFERENCE_SYMBOLS - 16
+    try:
+        return plant.build(length, seed, False)
+    finally:
+        plant.NEAR_BUILD_SYMBOLS, plant.ECHO_TAPS_FULL, plant.NEXT_TAPS_FULL = saved
+
+
+def dropped_db(built, reference, code):
+    """Worst pair's echo and NEXT energy that the plant misses, against its far-end power.
+
+    Whatever the kept taps get wrong counts, so a tail folded back by a short
+    build grid shows as well as one cut off.
+    """
+    near = plant.near_at(built, code / 1024)
+    far = np.mean(np.sum(built.far_table ** 2, axis=2), axis=1)
+    taps = REFERENCE_SYMBOLS - 16
+    echo = np.zeros(4)
+    crosstalk = np.zeros(4)
+    for (victim, aggressor), fine in reference.near_fine.items():
+        full = cable.sample(fine, reference.sample_offset + code / 1024, taps)
+        kept = np.zeros(taps)
+        kept[:near.shape[2]] = near[victim, aggressor]
+        missed = np.sum((full - kept) ** 2) / far[victim]
+        if victim == aggressor:
+            echo[victim] = missed
+        else:
+            crosstalk[victim] += missed
+    return 10 * np.log10(echo.max()), 10 * np.log10(crosstalk.max())
+
+
+@pytest.mark.parametrize("length", [1, 30, 100])
+@pytest.mark.parametrize("seed", [1, pytest.param(2, marks=pytest.mark.slow),
+                                  pytest.param(3, marks=pytest.mark.slow)])
+def test_plant_keeps_echo_and_next_to_60_db(plants, length, seed):
+    built = plants.setdefault((length, seed), plant.build(length, seed, False))
+    reference = _reference_plant(length, seed)
+    assert reference.sample_offset == built.sample_offset
+    figures = [dropped_db(built, reference, code) for code in range(0, 1024, 64)]
+    echo = max(figure[0] for figure in figures)
+    crosstalk = max(figure[1] for figure in figures)
+    print(f"{length} m seed {seed}: missed echo {echo:.1f} dB, NEXT {crosstalk:.1f} dB")
+    assert echo <= DROPPED_LIMIT_DB and crosstalk <= DROPPED_LIMIT_DB, (echo, crosstalk)
