@@ -160,7 +160,11 @@ class QuietAfterDrift(LinkTest):
     async def body(self):
         env = self.env
         settle = 1 << (self.mse_shift + 2)
+        # With MSE_SHIFT 6 the DFE phase outlasts the averaging time, so the export
+        # check would apply, and a short start-up never reaches the reset data
+        # threshold. The check is not what this case is about, so it is turned off.
         data = await self.bring_up(env, {"MSE_CTRL": self.mse_shift, "DURATION_REFRESH": 64,
+                                         "MSE_THRESH_DATA": 0,
                                          "IRQ_ENABLE": regmap.IRQ_BITS})
         await self.run_until(env, data + 2 * settle)
 
