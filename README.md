@@ -158,18 +158,26 @@ for channel seed 1 with the register reset values. Every link figure comes
 from the bit-exact model unless it says otherwise, and `dv/targets/README.rst`
 gives each run's command and state of the code.
 
+The channel now keeps 1,024 echo taps instead of 256, because the far end's
+echo at 100 m decays slowly and the shorter response dropped up to -37.8 dB of
+it, and a reflection's phase is unwrapped before it is scaled to its distance,
+which removed a spurious 98 MHz tone 55 dB under the far-end signal at 30 m.
+The 100 m start-up and the span check below were taken after that change, as
+they say. Every other link figure, the full-size bit-exact runs included, was
+taken on the channel before it.
+
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Link budget: SNR the structure can reach at the timing loop's settling phase, worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.1 dB at 1, 30 and 100 m (47.5, 43.5 and 34.7 dB with a half-symbol skew), with the AFE latency of 5 symbols and the spans at the nominal line offset | `dv/targets/bound.py --target 8` |
 | Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met, miss listed after the second attempt. Seed 1 on the models this landing started from: 50.67 against 51.80 dB at 1 m (1.13 dB apart), 39.31 against 40.23 dB at 30 m (0.92 dB apart), and at 100 m the bit-exact link was lost (24.05 against 29.78 dB) with the acquisition gears that this landing turned off at reset. Best figure at 1 m: 0.52 dB apart in a forked run with four DFE fraction bits and finer canceller tail and NEXT taps, which are not made. Seeds 2 and 3 not run, and not re-run with this landing's reset values | `snr.py --seeds 1`, `stages.py --length 1` |
-| Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values: data state at window 328,195, symbol errors 0.18 / 0 / 0 / 0.65 %, slicer SNR 28.90 / 32.17 / 33.56 / 28.08 dB. With the previous reset values (acquisition gears on, alignment check on) every pair was lost (79 to 84 %) | `startup_100m.py` |
+| Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values on the extended channel: data state at window 328,195, symbol errors 0.18 / 0 / 0 / 0.50 %, slicer SNR 28.96 / 32.14 / 33.74 / 28.13 dB (0.18 / 0 / 0 / 0.65 % and 28.90 / 32.17 / 33.56 / 28.08 dB on the channel before). With the previous reset values (acquisition gears on, alignment check on) every pair was lost (79 to 84 %) | `startup_100m.py` |
 | Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with this landing's reset values: 100 m PASS at -100 ppm (at most 1.9 % symbol errors at the end of the hold) and FAIL at +100 ppm (pair 3 lost, restart, no data within 400,000 windows). 1 m: PASS at +100 ppm in the CI link check, FAIL at -100 ppm (93 %, trend +106 ppm, with the gears off). 30 m: FAIL at -100 ppm (93 %, trend +82 ppm), +100 ppm not re-run. Seeds 2 and 3 not run | `jitter.py --lengths 1,30,100 --ppm`, `test_link.py` |
 | Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | -100 ppm with this landing's reset values: PASS, 0.00117 UI rms with a trend of +100.03 ppm. +100 ppm: no data state with the reset values. The previous landing's runs with the gears on gave 0.00106 UI rms and -100.00 ppm at +100 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
 | Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows: PASS on the previous landing (the phase moved 0.004 UI, 0.88 % errors after refresh). Retrain with the full phase durations: PASS (at most 0.05 % errors, but the retrain takes 320,000 windows). Retrain with the shortened phases of the script: FAIL (91.7 %), located: the residual-mode echo state pulls the echo canceller back to the far-end level. Not re-run with this landing's reset values | `jitter.py --ppm 100 --events` |
 | Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with `ALIGN_CTRL.ENABLE` set (off at reset): 1 m FAIL, pairs 1 to 3 move and hold data mode with no errors but reach 46.68 / 41.81 / 41.76 / 42.41 dB against needs of 45.7 / 45.4 / 45.5 / 35.9 dB. 30 m FAIL by 0.1 dB on pair 3 (40.88 against 41.0, no move). 100 m PASS (no move). Seed 1 and the bit-exact model only. At the reset value the half-symbol pairs do not move and lose the partner at 1 m | `snr.py --half-skew --against-bound --models fixed` |
 | Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
-| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 30 m, far-end drift of one code every 1,024 windows: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
-| Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-59.5 and -60.7 dB). 100 m: not met, -30.7 to -37.0 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
+| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
+| Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with this landing's reset values (261 s) | `make test` (`dv/targets/test_link.py`) |
 | Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU), and the slow slave-role case at +100 ppm matched through a start-up and two code wraps in data | `make test`, `make test-full` |
 | Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS: both runs matched the model on every output with every checker on, the first 30,000 windows on 100 m in 2,734 s and the 10 m start-up (data from window 18,035, 20,040 windows) in 2,343 s, each with its own full-size build, side by side on the shared machine. They ran on this landing's RTL before the 19-window AGC state after a restart, which neither run reaches because neither restarts | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
@@ -283,7 +291,7 @@ restart counter and missed six whose X never reaches an output.
 | Most top-level crossing cases run without a working link | Seven crossing cases in `make test` drive the follower with a held reference-pair ADC word and no working link (`dv/tb/README.md`). Only `cross_both_ways_link` and `path_length_link` (slow) cross on a working link, once each way. Two crossings in the same direction on a working link, a block at +2 in data and a block at -2 before data are not reached at the top level |
 | With `DURATION_DFE` under 3 an alignment move can land in the export state (R5-4) | The reset values keep it far away. A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
 | A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
-| At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.7 to -37.0 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
+| At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation`, which was not re-run after the restart test changes. RESTARTS would need 786,000 windows, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
