@@ -187,41 +187,38 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,874 um2 (0.1419 mm2), per unit below, on the RTL this landing started from | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +1.0 ps (slot counter of `lor_afe_if` into the echo canceller trees), per unit below. `lor_rxfront` +518.4 ps here, against -22.1 ps in unit synthesis (`syn/unit_synth.sh`, unplaced, its `resid_q` flop driving the gain's Booth digit unbuffered) | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 142,151 um2 (0.1422 mm2), per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +29.6 ps (slot counter of `lor_afe_if` into the echo canceller trees), per unit below. `lor_rxfront` +550.8 ps here, against -22.1 ps in unit synthesis (`syn/unit_synth.sh`, unplaced, its `resid_q` flop driving the gain's Booth digit unbuffered) | `make synth` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on the RTL this landing started from, with the transmit-line
-realignment and without this landing's changes to `lor_lms`, `lor_ted`,
-`lor_seq`, `lor_slicer` and `lor_csr` (the carry rule, the crossing
-hysteresis, the export settle, the switch window after a retrain and three
-reset values). It took 3 h 11 min on the shared machine
-(1,066,645 cells). The flow flattens `lor_align`, whose cells count under
-the glue of `lor_top`.
+run below is on this landing's RTL before the 19-window AGC state after a
+restart, which adds one flag register and a 20-bit compare to `lor_seq`. It
+took 1 h 20 min (1,072,479 cells) on the shared machine. The flow flattens
+`lor_align`, whose cells count under the glue of `lor_top`.
 
 | Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
 | --- | --- | --- | --- |
-| lor_ec | 42,406 | 7,906 | +1.0 |
-| lor_lms | 36,859 | 8,614 | +330.6 |
-| lor_next | 29,502 | 6,411 | +169.9 |
-| lor_slicer | 10,181 | 2,375 | +314.7 |
-| lor_afe_if | 8,808 | 4,439 | +238.3 |
-| lor_ffe | 6,098 | 1,495 | +437.1 |
-| lor_rxfront | 3,341 | 730 | +518.4 |
-| lor_mon | 2,110 | 560 | +300.4 |
-| lor_csr | 1,092 | 577 | +783.8 |
-| lor_ted | 896 | 211 | +504.2 |
-| lor_seq | 363 | 52 | +407.9 |
-| lor_align and glue of lor_top | 218 | 54 | +450.0 (lor_align), +139.0 (top-level ports) |
-| Total | 141,874 (0.1419 mm2) | 33,422 | +1.0 |
+| lor_ec | 42,406 | 7,906 | +29.6 |
+| lor_lms | 36,820 | 8,618 | +280.5 |
+| lor_next | 29,847 | 6,411 | +173.7 |
+| lor_slicer | 10,158 | 2,375 | +243.4 |
+| lor_afe_if | 8,808 | 4,439 | +243.5 |
+| lor_ffe | 6,125 | 1,495 | +494.3 |
+| lor_rxfront | 3,360 | 730 | +550.8 |
+| lor_mon | 2,084 | 560 | +329.3 |
+| lor_csr | 1,100 | 577 | +770.7 |
+| lor_ted | 862 | 212 | +516.2 |
+| lor_seq | 364 | 52 | +408.0 |
+| lor_align and glue of lor_top | 218 | 54 | +470.1 (lor_align), +119.8 (top-level ports) |
+| Total | 142,151 (0.1422 mm2) | 33,427 | +29.6 |
 
-The worst paths start at the slot counter of `lor_afe_if` (`slot_q[1]`) and
-end in the last carry-save level of the echo canceller trees, +1.0 to +27.4
-ps over the twenty worst. They have no margin for placement, and no placed run
-of `lor_ec` has been made.
+The worst paths start at the slot counter of `lor_afe_if` (`slot_q[0]` and
+`slot_q[1]`) and end in the last carry-save level of the echo canceller trees,
++29.6 to +55.3 ps over the twenty worst. That is little margin for placement,
+and no placed run of `lor_ec` has been made.
 
 ### Layout
 
