@@ -291,7 +291,7 @@ restart counter and missed six whose X never reaches an output.
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
-| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation`, which was not re-run after the restart test changes. RESTARTS would need 786,000 windows, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
+| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on this landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
 | A depth change that a pair has not yet filled keeps every lane aligning in the design, while the specification and the model realign at once | The two differ only within about 15 windows of the first slicer symbol after a reset, which no test reaches |
