@@ -347,3 +347,54 @@ def test_plant_keeps_echo_and_next_to_60_db(plants, length, seed):
     crosstalk = max(figure[1] for figure in figures)
     print(f"{length} m seed {seed}: missed echo {echo:.1f} dB, NEXT {crosstalk:.1f} dB")
     assert echo <= DROPPED_LIMIT_DB and crosstalk <= DROPPED_LIMIT_DB, (echo, crosstalk)
+
+
+# The precursor of the far pulse, ahead of the lead-in, wraps to the end of
+# this grid, so every sample of the circular reference counts
+FAR_REFERENCE_SYMBOLS = 32768
+
+
+def _far_reference_pulse(metres):
+    """Far-end pulse of one pair on the long reference grid, launched LEAD_SYMBOLS in."""
+    freq = plant._grid(FAR_REFERENCE_SYMBOLS)
+    front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
+        freq, cable.RX_FILTER_HZ, 2)
+    return plant._pulse(freq, front * cable.cable(freq, metres, with_delay=False))
+
+
+def far_dropped_db(built):
+    """Worst pair and phase of the far-end energy that the table misses, against
+    the pulse energy at that phase."""
+    taps = built.far_table.shape[2]
+    worst = -np.inf
+    for pair in range(4):
+        fine = _far_reference_pulse(built.pair_metres[pair])
+        for row in range(0, plant.FAR_PHASES + 1, 256):
+            times = (np.arange(FAR_REFERENCE_SYMBOLS) + row / plant.FAR_PHASES) * cable.OVERSAMPLE
+            full = np.interp(times, np.arange(fine.size), fine, period=fine.size)
+            kept = np.zeros(FAR_REFERENCE_SYMBOLS)
+            kept[:taps] = built.far_table[pair, row]
+            missed = np.sum((full - kept) ** 2) / np.sum(full ** 2)
+            worst = max(worst, 10 * np.log10(missed))
+    return worst
+
+
+# The far-end table keeps 96 taps built on the 384-symbol grid, which drops the
+# slow skin-effect tail of the longer cables (-51.7 dB at 30 m, -35.7 dB at 100 m).
+# Keeping it to 60 dB takes about 3,072 taps, and the block path of the channel is
+# then too slow for test_block_generation_is_fast, so the longer table waits for a
+# faster far-end sum.
+FAR_TABLE_SHORT = "far-end table of 96 taps drops the tail of the longer cables"
+
+
+@pytest.mark.parametrize("length", [
+    1,
+    pytest.param(30, marks=pytest.mark.xfail(strict=True, reason=FAR_TABLE_SHORT)),
+    pytest.param(100, marks=pytest.mark.xfail(strict=True, reason=FAR_TABLE_SHORT)),
+])
+def test_plant_keeps_the_far_end_to_60_db(plants, length):
+    built = plants.setdefault((length, 1), plant.build(length, 1, False))
+    far = far_dropped_db(built)
+    print(f"{length} m seed 1: missed far end {far:.1f} dB")
+    assert far <= DROPPED_LIMIT_DB, far
+
