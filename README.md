@@ -288,6 +288,7 @@ restart counter and missed six whose X never reaches an output.
 | Most top-level crossing cases run without a working link | Seven crossing cases in `make test` drive the follower with a held reference-pair ADC word and no working link (`dv/tb/README.md`). Only `cross_both_ways_link` and `path_length_link` (slow) cross on a working link, once each way. Two crossings in the same direction on a working link, a block at +2 in data and a block at -2 before data are not reached at the top level |
 | With `DURATION_DFE` under 3 an alignment move can land in the export state (R5-4) | The reset values keep it far away. A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
 | A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
+| The channel's far-end pulse table keeps 96 taps built on a 384-symbol grid and drops the slow skin-effect tail of the longer cables | The dropped part is -84.2, -51.7 and -35.7 dB of the far-end pulse energy at 1, 30 and 100 m (seed 1), nearly all of it past what the FFE and DFE reach, so the channel hides residual ISI of about -40 to -46 dB against the cursor at 100 m after the equalizer. A table of 3,072 taps on an 8,192-symbol grid keeps it to -60.8 dB and left the 100 m start-up passing (symbol errors 0.20 / 0 / 0 / 0.57 %, SNR 29.53 / 32.06 / 34.30 / 28.22 dB), but the channel's block path then took about 100 s for 400,000 words against the 60 s of `test_block_generation_is_fast`, so it is not in. `test_plant_keeps_the_far_end_to_60_db` marks 30 and 100 m expected to fail |
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
