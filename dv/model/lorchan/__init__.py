@@ -75,7 +75,7 @@ a far-end termination reflection of 0.08 to 0.12 and structural reflections
 every half metre. NEXT couples at our jack, at the patch panel and, on long
 cables, along the first 15 m, with a coupling that rises with frequency and a
 NEXT loss of 35 to 45 dB per pair combination. FEXT is ignored. The response
-to our own current word is zero (the AFE latency is 1.5 symbols), so
+to our own current word is zero (the AFE latency is 5 symbols), so
 ``adc(T)`` depends on transmit words up to ``T - 1`` only.
 
 ``pair_delay`` adds a far-end delay in symbols to each pair, for example
