@@ -133,19 +133,19 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's code (the commit before the last README and target-page
-edits) from a fresh clone with an empty HOME and `CI=true`, while one channel
-model run shared the machine. Every step passed in 616 s (10.3 min).
+this landing's code (the commit before the last README edits) from a fresh
+clone with an empty HOME and `CI=true`, with nothing else running on the
+machine. Every step passed in 579 s (9.7 min).
 
 | Step | Ended after | Result |
 | --- | --- | --- |
-| install | 2 s | pinned packages present |
-| lint and elaboration | 147 s | clean |
-| first build of the reduced `lor_top` | 147 s | self-check passed |
-| formal | 147 s | seven proof and cover tasks passed |
-| mutants | 313 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 542 s | 384 passed, 3 expected failures |
-| unit benches and top-level groups | 616 s | every group passed, the slowest in 457 s |
+| install | 1 s | pinned packages present |
+| lint and elaboration | 133 s | clean |
+| first build of the reduced `lor_top` | 133 s | self-check passed |
+| formal | 133 s | seven proof and cover tasks passed |
+| mutants | 301 s | 28 of 30 killed, the two waived rows survived |
+| unit benches and top-level groups | 570 s | every group passed, the slowest in 426 s |
+| model tests | 579 s | 385 passed, 5 expected failures |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
@@ -296,4 +296,4 @@ restart counter and missed six whose X never reaches an output.
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
 | A depth change that a pair has not yet filled keeps every lane aligning in the design, while the specification and the model realign at once | The two differ only within about 15 windows of the first slicer symbol after a reset, which no test reaches |
-| `.ci/run` has not been run on a machine with two cores | See CI wall time. On this machine it took 10.3 minutes |
+| `.ci/run` has not been run on a machine with two cores | See CI wall time. On this machine it took 9.7 minutes |
