@@ -29,8 +29,8 @@ LEAD_SYMBOLS = 8
 DB_TO_NEPER = np.log(10.0) / 20.0
 
 
-def frequency_grid():
-    count = OVERSAMPLE * BUILD_SYMBOLS
+def frequency_grid(symbols=BUILD_SYMBOLS):
+    count = OVERSAMPLE * symbols
     return np.fft.rfftfreq(count, d=SYMBOL_TIME / OVERSAMPLE)
 
 
@@ -38,6 +38,11 @@ def butterworth(freq, corner_hz, order):
     num, den = signal.butter(order, 2 * np.pi * corner_hz, analog=True)
     _, response = signal.freqs(num, den, worN=2 * np.pi * freq)
     return response
+
+
+def front(freq):
+    """Transmit and receive filters of the AFE."""
+    return butterworth(freq, TX_FILTER_HZ, 2) * butterworth(freq, RX_FILTER_HZ, 2)
 
 
 def delay(freq, symbols):
@@ -58,8 +63,9 @@ def cable(freq, metres, with_delay=True):
 
 
 def pulse(freq, transfer):
-    """Fine-grid response to one symbol of amplitude 1 held for one symbol."""
-    count = OVERSAMPLE * BUILD_SYMBOLS
+    """Fine-grid response to one symbol of amplitude 1 held for one symbol, on
+    the grid of `freq`."""
+    count = 2 * (freq.size - 1)
     hold = np.zeros(count)
     hold[:OVERSAMPLE] = 1.0
     spectrum = np.fft.rfft(hold) * transfer * delay(freq, LEAD_SYMBOLS)

@@ -98,19 +98,6 @@ def _next_transfer(freq, rng, metres, reduced, loss_db):
     return transfer * (10 ** (-loss_db / 20) / level)
 
 
-def _grid(symbols):
-    return np.fft.rfftfreq(cable.OVERSAMPLE * symbols, d=cable.SYMBOL_TIME / cable.OVERSAMPLE)
-
-
-def _pulse(freq, transfer):
-    """cable.pulse on a grid of any length."""
-    count = 2 * (freq.size - 1)
-    hold = np.zeros(count)
-    hold[:cable.OVERSAMPLE] = 1.0
-    spectrum = np.fft.rfft(hold) * transfer * cable.delay(freq, cable.LEAD_SYMBOLS)
-    return np.fft.irfft(spectrum, count)
-
-
 def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflections=()):
     """Plant of one installation.
 
@@ -125,13 +112,11 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
             raise ValueError(f"reflection at {distance} m lies outside the {length_m} m cable")
     rng = np.random.default_rng([seed, 0x5EED])
     freq = cable.frequency_grid()
-    front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
-        freq, cable.RX_FILTER_HZ, 2)
+    front = cable.front(freq)
 
     # Near-end grid
-    near_freq = freq if reduced else _grid(NEAR_BUILD_SYMBOLS)
-    near_front = cable.butterworth(near_freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
-        near_freq, cable.RX_FILTER_HZ, 2) * cable.delay(near_freq, AFE_LATENCY)
+    near_freq = freq if reduced else cable.frequency_grid(NEAR_BUILD_SYMBOLS)
+    near_front = cable.front(near_freq) * cable.delay(near_freq, AFE_LATENCY)
 
     echo_taps = ECHO_TAPS_REDUCED if reduced else ECHO_TAPS_FULL
     next_taps = NEXT_TAPS_REDUCED if reduced else NEXT_TAPS_FULL
@@ -148,11 +133,11 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
     placed = np.zeros((len(reflections), NUM_PAIRS, echo_taps))
     near_fine = {}
     for victim in range(NUM_PAIRS):
-        echo = _pulse(near_freq, near_front * _echo_transfer(near_freq, rng, pair_metres[victim]))
+        echo = cable.pulse(near_freq, near_front * _echo_transfer(near_freq, rng, pair_metres[victim]))
         near[victim, victim] = cable.sample(echo, sample_offset, echo_taps)
         # Placed connectors draw nothing from rng, so a seed keeps its plant
         for number, path in enumerate(reflections):
-            part = _pulse(near_freq, near_front * _sum_of_paths(near_freq, [path]))
+            part = cable.pulse(near_freq, near_front * _sum_of_paths(near_freq, [path]))
             placed[number, victim] = cable.sample(part, sample_offset, echo_taps)
             near[victim, victim] += placed[number, victim]
             echo = echo + part
@@ -163,7 +148,7 @@ def build(length_m, seed, reduced, skew_percent=1.5, pair_delay=None, reflection
             next_loss[victim, aggressor] = rng.uniform(35.0, 45.0)
             coupling = _next_transfer(near_freq, rng, length_m, reduced,
                                       next_loss[victim, aggressor])
-            crosstalk = _pulse(near_freq, near_front * coupling)
+            crosstalk = cable.pulse(near_freq, near_front * coupling)
             near[victim, aggressor, :next_taps] = cable.sample(crosstalk, sample_offset, next_taps)
             near_fine[victim, aggressor] = crosstalk[:next_keep]
 

@@ -148,17 +148,17 @@ def test_half_ui_code_samples_the_pulse_half_a_symbol_later():
     position = ch._partner_position(1000, 0.5, 0)
     fraction = position - np.floor(position)
     expected = np.interp((np.arange(plant.FAR_TAPS) + fraction) * cable.OVERSAMPLE,
-                         np.arange(cable.OVERSAMPLE * cable.BUILD_SYMBOLS), _far_pulse(ch, 0))
+                         np.arange(cable.OVERSAMPLE * cable.BUILD_SYMBOLS),
+                         _far_pulse(ch.plant.pair_metres[0]))
     assert np.allclose(late, expected, atol=1e-6)
     assert not np.allclose(early, late)
     assert symbol >= 0
 
 
-def _far_pulse(ch, pair):
-    freq = cable.frequency_grid()
-    front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
-        freq, cable.RX_FILTER_HZ, 2)
-    return cable.pulse(freq, front * cable.cable(freq, ch.plant.pair_metres[pair], with_delay=False))
+def _far_pulse(metres, symbols=cable.BUILD_SYMBOLS):
+    """Far-end pulse of one pair on a grid of `symbols`, launched LEAD_SYMBOLS in."""
+    freq = cable.frequency_grid(symbols)
+    return cable.pulse(freq, cable.front(freq) * cable.cable(freq, metres, with_delay=False))
 
 
 def test_partner_clock_offset_slips_one_symbol_per_10000():
@@ -354,21 +354,13 @@ def test_plant_keeps_echo_and_next_to_60_db(plants, length, seed):
 FAR_REFERENCE_SYMBOLS = 32768
 
 
-def _far_reference_pulse(metres):
-    """Far-end pulse of one pair on the long reference grid, launched LEAD_SYMBOLS in."""
-    freq = plant._grid(FAR_REFERENCE_SYMBOLS)
-    front = cable.butterworth(freq, cable.TX_FILTER_HZ, 2) * cable.butterworth(
-        freq, cable.RX_FILTER_HZ, 2)
-    return plant._pulse(freq, front * cable.cable(freq, metres, with_delay=False))
-
-
 def far_dropped_db(built):
     """Worst pair and phase of the far-end energy that the table misses, against
     the pulse energy at that phase."""
     taps = built.far_table.shape[2]
     worst = -np.inf
     for pair in range(4):
-        fine = _far_reference_pulse(built.pair_metres[pair])
+        fine = _far_pulse(built.pair_metres[pair], FAR_REFERENCE_SYMBOLS)
         for row in range(0, plant.FAR_PHASES + 1, 256):
             times = (np.arange(FAR_REFERENCE_SYMBOLS) + row / plant.FAR_PHASES) * cable.OVERSAMPLE
             full = np.interp(times, np.arange(fine.size), fine, period=fine.size)
