@@ -399,17 +399,25 @@ class FloatModel:
             self.blw = np.where(q, self.blw + e * 2.0 ** (cfg.blw_shift - 19), self.blw)
 
         r = cfg.ref_pair
-        if self.mode[n][r] == DATAMODE:
+        loop_on = self._loop_on(cfg.start_ted)
+        # Frequency acquisition on the echo state's residual, slave role, before the release
+        acquiring = (not cfg.role_master and self.state == ECHO and cfg.ted_freq_start != 0
+                     and self.count >= cfg.ted_freq_start and not self.ted_released)
+        if acquiring:
+            z = self.e[n][r] - 0.5 * self.e[n - 1][r]
+            z_last = self.e[n - 1][r] - 0.5 * self.e[n - 2][r]
+            ted = ((1.0 if z >= 0 else -1.0) * z_last - (1.0 if z_last >= 0 else -1.0) * z) \
+                * TED_ERROR_SCALE
+        elif self.mode[n][r] == DATAMODE:
             product = DATA_TED_WEIGHT * self.v[n][r] * self.e[n - 1][r]
             ted = cfg.ted_target * TED_TARGET_SCALE - product
         else:
             sign = 1.0 if self.x[n][r] >= 0 else -1.0
             ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
-        loop_on = self._loop_on(cfg.start_ted)
         held = cfg.ted_hold_level != 0 and not self.ted_released
         kp, ki = gear_gains(cfg, self.gear)
         integ = self.integ
-        if loop_on and not held and q[r]:
+        if (loop_on and not held or acquiring) and q[r]:
             self.integ = integ + ted * 2.0 ** -ki
             self.phi = (self.phi + ted * 2.0 ** -kp + integ / 256.0) % 2.0 ** 28
             if cfg.ted_gear_step and not last_gear(cfg, self.gear):

@@ -51,6 +51,7 @@ DIAG_DISTANCE = 0x0108
 ALIGN = 0x010C
 ALIGN_CTRL = 0x0110
 TED_GEAR = 0x0114
+TED_FREQ = 0x0118
 COEF_WINDOW = 0x8000
 
 # Writable registers: reset value and implemented bits
@@ -79,7 +80,8 @@ RW_REGS = {
     TED_CTRL: (0x0002_4008, 0x0007_FFFF),
     TED_ACQUIRE: (0x1000, 0x0000_FFFF),
     TED_HOLD: (0x2000_000F, 0xFFFF_001F),
-    TED_GEAR: (0x0000_0000, 0xFFFF_1F1F),
+    TED_GEAR: (0x2000_0602, 0xFFFF_1F1F),
+    TED_FREQ: (0x0000_2000, 0x0000_FFFF),
     MSE_THRESH_BASE: (0, 0xFFFF_FFFF),
     MSE_THRESH_BASE + 4: (50, 0xFFFF_FFFF),
     MSE_THRESH_BASE + 8: (8, 0xFFFF_FFFF),
@@ -167,6 +169,7 @@ class Settings:
     ted_kp_acq: int
     ted_ki_acq: int
     ted_gear_step: int
+    ted_freq_start: int
     mse_threshold: tuple
     alarm_holdoff: int
     retrain_state: int
@@ -354,6 +357,7 @@ class Config:
             ted_kp_acq=_field(r[TED_GEAR], 0, 5),
             ted_ki_acq=_field(r[TED_GEAR], 8, 5),
             ted_gear_step=_field(r[TED_GEAR], 16, 16),
+            ted_freq_start=_field(r[TED_FREQ], 0, 16),
             mse_threshold=tuple(r[MSE_THRESH_BASE + 4 * number] for number in range(5)),
             alarm_holdoff=_field(r[ALARM_CTRL], 0, 16),
             retrain_state=_field(r[ALARM_CTRL], 16, 4),

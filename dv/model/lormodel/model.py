@@ -16,7 +16,7 @@ from .monitor import SNR_RESET, Search, snr
 from .output import PLACEHOLDER, OutputSide, map_lanes
 from .realign import TransmitLines, close_gap
 from .slicer import DFE_FRACTION, slice_data, slice_residual, slice_training
-from .timing import TimingLoop, detector
+from .timing import TimingLoop, acquisition_detector, detector
 from .slots import DFE_TAPS, FFE_MAIN, FFE_PRECURSOR, FFE_TAPS, PAIRS, TAPS_PER_LANE, Sizes
 from .window import carried_by, plan_access, register_word
 
@@ -689,14 +689,21 @@ class RefModel:
         # are not minimum phase, so data mode correlates with the unreduced decision
         data_mode = int(self.mode.data[r, slot]) == DATAMODE
         symbol = int((self.v if data_mode else self.x).data[r, slot])
-        ted = detector(cfg.ted_target, data_mode, symbol, e_last)
         enabled = self._loop_on(cfg.start_ted)
+        # Slave-role frequency acquisition on the echo state's residual, before the release
+        acquiring = (not cfg.role_master and self.state == ECHO and cfg.ted_freq_start != 0
+                     and self.count >= cfg.ted_freq_start and not self.timing.released)
+        if acquiring:
+            e_before = int(self.e.data[r, (n - 2) & (RING - 1)])
+            ted = acquisition_detector(int(self.e.data[r, slot]), e_last, e_before)
+        else:
+            ted = detector(cfg.ted_target, data_mode, symbol, e_last)
         # A crossing out of the line-offset range is blocked, with the integrator held
         self.line_block_last = self.line_block
         self.line_block = self.follower.blocked(self.timing.phi, cfg.ted_slew, cfg.ted_deadband,
                                                 enabled, cfg.role_master)
         phi = self.timing.step(cfg, ted, enabled, q[r], self.status["mse"][r], self.follower,
-                               self.line_block)
+                               self.line_block, acquiring)
         # The follower tracks phi whenever the loop is enabled, held or not
         realignment = self.follower.step(T, phi, cfg.ted_slew, cfg.ted_deadband, cfg.ted_acquire,
                                          enabled, cfg.role_master,

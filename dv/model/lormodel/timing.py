@@ -27,6 +27,17 @@ def detector(target, data_mode, symbol, error_last):
     return (target << TED_TARGET_SHIFT) - sign * (error_last << TED_ERROR_SHIFT)
 
 
+def acquisition_detector(error, error_last, error_before):
+    """ted of one window of frequency acquisition on residual-mode errors e(n), e(n-1)
+    and e(n-2) of the reference pair: a symmetric Mueller-Muller detector with sign
+    decisions on the prefiltered residual z(n) = e(n) - e(n-1) / 2."""
+    z = error - rs(error_last, 1)
+    z_last = error_last - rs(error_before, 1)
+    sign = 1 if z >= 0 else -1
+    sign_last = 1 if z_last >= 0 else -1
+    return (sign * z_last - sign_last * z) << TED_ERROR_SHIFT
+
+
 def gear_gains(cfg, gear):
     """KP and KI of gear g. STEP = 0 runs at the tracking gains from the start."""
     if cfg.ted_gear_step == 0:
@@ -60,14 +71,15 @@ class TimingLoop:
         released = cfg.ted_hold_level == 0 or self.released
         return not cfg.role_master and released and last_gear(cfg, self.gear)
 
-    def step(self, cfg, ted, enabled, qualified, mse_r, follower=None, line_block=False):
+    def step(self, cfg, ted, enabled, qualified, mse_r, follower=None, line_block=False,
+             acquiring=False):
         """Moves to the values held in the next window. follower is the master-role
         Follower, which limits phi and holds I once acquired. line_block holds I in a
         window whose crossing is blocked at the edge of the line-offset range."""
         self.ted = ted
         phi = self.phi
         held = cfg.ted_hold_level != 0 and not self.released
-        running = enabled and not held and qualified
+        running = (enabled and not held or acquiring) and qualified
         self.running = running
         self.searched = False
         slave = not cfg.role_master
