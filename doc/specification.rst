@@ -863,21 +863,57 @@ Slave role
 In the slave role the AFE builds the PHY clock from the code and the link
 partner may run up to 100 ppm off our crystal. At 100 ppm the partner's
 symbols slide past a still code by one symbol every 10,000 windows, so the
-loop keeps the partner's frequency in ``I`` and turns the phase with it in
-every window, whether or not the detector may update. One ppm is
+loop must find the partner's frequency before the reference pair trains and
+keep it in ``I`` for the life of the link. One ppm is
 ``2^24 * 256 / 10^6``, about 4,295 in ``I``, so 100 ppm is ``I`` of about
 429,500.
+
+Frequency acquisition
+  The training detector cannot do this, because it is biased by tens of soft
+  units while the reference pair's equalizer converges, and a loop released
+  on it turns the bias into a frequency. The echo state offers a better
+  signal. Our transmitter and our sampling share the recovered clock, so the
+  echo does not move when the code moves, and once the echo canceller has
+  taken out most of the echo the residual on the reference pair is the
+  partner's signal through a still FFE (main tap only), plus NEXT and echo
+  residue that are uncorrelated with the partner's symbols. So we run the
+  loop in the echo state on the residual. With ``S = TED_FREQ.START``, the
+  window ``T`` is an *acquisition window* when the role is slave, ``S`` is
+  nonzero, the state held in ``T`` is echo, that state has been held for at
+  least ``S`` windows before ``T`` (the state counter of the Sequencer section
+  is at least ``S``) and ``rel[T]`` is clear. Its detector value is
+
+  ``ted[T] = 2^9 (sg(z(n)) z(n - 1) - sg(z(n - 1)) z(n))``, with
+  ``z(k) = e_r(k) - rs(e_r(k - 1), 1)``
+
+  where ``n = T - 9``, ``e_r`` are the reference pair's errors (in residual
+  mode the residual itself) and ``sg`` is as for the training detector.
+  The loop runs in an acquisition window when ``Q_r[T]`` is set, with the
+  gains of the current gear, and its update counts towards the next gear
+  shift exactly as a released window does. The hold's release and search
+  rules are unchanged and act only from ``LOOP_START.TED`` on.
+
+  This is the symmetric Mueller-Muller detector with sign decisions. Its
+  mean over the partner's symbols is periodic in the sampling phase with one
+  stable zero per symbol, and it needs no level and no decision of ours. The
+  prefilter ``1 - z^-1 / 2`` lifts the band edge that carries the timing
+  content. On the echo-state residual of channel seed 1 the detector's
+  peak mean against its standard deviation is 0.29 at 100 m with the
+  prefilter and 0.07 without it, with a mean across the symbol under a tenth
+  of the peak, so the loop has a clean zero at every length. The
+  acquisition loop's zero is up to 0.4 UI early of the training detector's
+  (1 m), and the loop moves there after the release.
 
 Flywheel
   In every window ``T`` in which the loop does not run, in every state and
   idle included, ``phi[T+1] = (phi[T] + rs(I[T], 8)) mod 2^28`` and
-  ``I[T+1] = I[T]``. A hold (training before the release, quiet, refresh, a
-  retrain or any other window with ``Q_r[T]`` low)
+  ``I[T+1] = I[T]``. A hold (the FFE phase before the release, quiet,
+  refresh, a retrain or any other window with ``Q_r[T]`` low)
   therefore stops only the detector's updates, never the frequency. In a
   held window with a half-symbol search step the flywheel term is added
   first and the step is applied to the sum. ``I`` is 0 until the loop
   first runs, and a start-up restart clears it, so the phase stands still
-  until the first release.
+  until the first acquisition or release window.
 
 Gears
   The loop acquires with wide gains and narrows in steps. With
@@ -910,42 +946,35 @@ Frequency lock
 
 While both gains move, a step halves the proportional gain and quarters the
 integral gain, so the damping stays the same and the loop bandwidth halves.
-Once ``KP`` has reached ``TED_KP`` only the integral gain narrows. With
-``KP_ACQ`` 2, ``KI_ACQ`` 6 and ``STEP`` 8,192 the loop starts at ``KP = 2``
-and ``KI = 6``, where the integrator takes up a 100 ppm offset within about
-2,000 windows, and reaches the tracking gains 3 and 10 after two steps.
-``TED_GEAR`` nevertheless resets to 0, so the loop runs at the tracking gains
-from its release. On the 100 m channel with the partner on our frequency the
-wide first gear turned the detector's bias during the FFE's convergence into
-a frequency of about -200 ppm, and the start-up lost every pair
-(``startup_100m.py``, seed 1), while the same start-up at the tracking gains
-holds the link. At the
-tracking gains the integrator's time constant is about ``2^15`` windows and
-the proportional path sets the jitter. The integrator must settle well
-inside a ppm, because the flywheel alone carries the phase through quiet.
-At ``TED_KI`` 12 (time constant ``2^17``) the 100 m link at +100 ppm still
-held 1.5 ppm of the acquisition error 100,000 windows into data mode, the
-phase moved 0.076 UI in 50,000 windows of quiet and the link was lost. At
-``TED_KI`` 10 it moved 0.004 UI and the link held.
+Once ``KP`` has reached ``TED_KP`` only the integral gain narrows. At the
+reset values (``KP_ACQ`` 2, ``KI_ACQ`` 6, ``STEP`` 8,192 and ``START``
+8,192) the loop starts 8,192 windows into the echo state at ``KP = 2`` and
+``KI = 6``, where the integrator takes up a 100 ppm offset within about
+10,000 windows to within 10 to 20 ppm, and reaches the tracking gains 3
+and 10 after two steps, still inside the 60,000-window echo state. By the
+end of the echo state the integrator holds the offset to within a few ppm
+at 1, 30 and 100 m, so the phase moves less than 0.05 UI against the
+partner while the reference pair's FFE trains under the hold. The gears
+are done before the release, which matters on the 100 m channel: a wide gear
+that is still running while the FFE converges turns the training
+detector's bias into a frequency (about -200 ppm with the partner on our
+frequency, ``startup_100m.py``, seed 1).
 
-We do not estimate the frequency before the release. The detector is biased
-by tens of soft units while the reference pair's equalizer converges, and a
-loop released on a biased detector turns the bias into a frequency and runs
-away. For example, with ``LEVEL`` 16 the 100 m channel at +100 ppm released
-the loop 3,800 windows into the FFE phase, and the integrator passed
--900 ppm within 26,000 windows. With ``LEVEL`` 15 the phase slides freely
+At the tracking gains the integrator's time constant is about ``2^15``
+windows and the proportional path sets the jitter. The integrator must
+settle well inside a ppm, because the flywheel alone carries the phase
+through quiet. At ``TED_KI`` 12 (time constant ``2^17``) the 100 m link at
++100 ppm still held 1.5 ppm of the acquisition error 100,000 windows into
+data mode, the phase moved 0.076 UI in 50,000 windows of quiet and the link
+was lost. At ``TED_KI`` 10 it moved 0.004 UI and the link held.
+
+With ``START = 0`` there is no acquisition and the phase slides freely
 until the Hold subsection releases the loop. The reference pair's MSE dips
 every time the sliding phase passes a phase at which it can train, and the
-FFE keeps what it learned in each pass, so the release comes at one of the
-first dips. On the 100 m channel of seed 1 that is about 15,000 windows into
-the FFE phase at +100 ppm and 18,000 at -100 ppm (after one half-symbol
-step), against 9,000 at 0 ppm. From there the acquisition gear takes up the
-offset within a few thousand windows, and the FFE phase still has more than
-80,000 windows to run. Note that this relies on the first dip under the
-level coming after the reference pair's FFE has converged. On the 1 m
-and 30 m channels at -100 ppm it comes earlier, the biased detector cannot
-hold the phase and the link is lost, so the release rule is not yet
-sufficient.
+release comes at one of the first dips. On the 1 m and 30 m channels at
+-100 ppm that dip comes before the FFE has converged, the biased detector
+cannot hold the phase and the link is lost, which is why the acquisition
+exists.
 
 Front-end loops
 ---------------
