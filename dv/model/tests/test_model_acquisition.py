@@ -137,8 +137,9 @@ class Setup:
 class Prediction:
     """Windows 0 to count - 1 worked out from the specification for the reference pair."""
 
-    def __init__(self, setup, adc):
+    def __init__(self, setup, adc, inject=None):
         self.setup = setup
+        inject = inject or {}
         count = len(adc)
         r = setup.ref_pair
         words = [row[r] for row in adc]
@@ -166,6 +167,8 @@ class Prediction:
         integ, phi, gear, gear_count = 0, 0, 0, 0
         released, hold_count = False, 0
         for T in range(count):
+            if T in inject:
+                phi, integ = inject[T]
             state = self.state[T]
             n = T - 9
             row = dict(state=state, integ=integ, phi=phi, gear=gear, released=released,
@@ -234,11 +237,14 @@ class Prediction:
 class Observed:
     """Steps the model and keeps the loop state held in each window."""
 
-    def __init__(self, setup, adc):
+    def __init__(self, setup, adc, inject=None):
         cfg = setup.config()
         model = RefModel(cfg, reduced=True)
+        inject = inject or {}
         self.rows = []
-        for words in adc:
+        for T, words in enumerate(adc):
+            if T in inject:
+                model.phi, model.integ = inject[T]
             out = model.step(words, [0] * 4)
             debug = out.debug
             self.rows.append(dict(
@@ -315,9 +321,14 @@ def test_loop_update_gears_and_qualify_in_acquisition_windows():
     assert len(blocked) == CLIP_WINDOW + CLIP_HOLD
     assert max(row["gear"] for row in rows) == 2
 
+    # Gear shifts after the 7th and 14th qualified acquisition windows
+    running = [T for T in acquiring if rows[T]["q"]]
+    shifts = [T for T in range(1, len(rows)) if rows[T]["gear"] != rows[T - 1]["gear"]]
+    assert shifts == [running[6] + 1, running[13] + 1]
+
     for T in acquiring:
         row, following = rows[T], rows[T + 1]
-        kp, ki = setup.gains(row["gear"])
+        _, ki = setup.gains(row["gear"])
         if row["q"]:
             assert following["integ"] == sat(row["integ"] + rs(row["ted"], ki), 32)
         else:
@@ -396,4 +407,35 @@ def test_flywheel_and_search_after_the_echo_state():
         if T in searched:
             turned ^= HALF_SYMBOL
         assert seen_phi[T + 1] == turned, T
+    compare(expected, seen)
+
+
+def test_search_step_applies_to_the_flywheel_sum():
+    # phi is set just below a half-symbol boundary that the flywheel crosses in
+    # the first search window, where flipping bit 23 before the addition differs
+    setup = Setup(start=4, echo=40, ffe=80, level=2, hold_step=6)
+    adc = stimulus(80, 8)
+    first = 1 + setup.agc + setup.echo
+    turn = 1000
+    inject = {first: (HALF_SYMBOL - 5 * turn - 500, turn * 256)}
+    expected = Prediction(setup, adc, inject)
+    seen = Observed(setup, adc, inject)
+    search = first + setup.hold_step - 1
+    assert expected.rows[search]["searched"]
+    assert expected.rows[search + 1]["phi"] == 500
+    compare(expected, seen)
+
+
+def test_search_also_steps_in_acquisition_windows():
+    # With the loop enabled from the echo state and never released, the hold's
+    # search runs in the acquisition windows as well, after the loop update.
+    # A longer AGC state fills the MSE average, so the first echo window does
+    # not release the loop on the zero errors of indices 0 to 3
+    setup = Setup(agc=20, start=4, echo=50, ted_start=ECHO, level=2, hold_step=5)
+    adc = stimulus(80, 9)
+    expected = Prediction(setup, adc)
+    seen = Observed(setup, adc)
+    rows = expected.rows
+    both = [T for T, row in enumerate(rows) if row["searched"] and row["acquiring"]]
+    assert len(both) >= 8 and all(rows[T]["running"] for T in both)
     compare(expected, seen)

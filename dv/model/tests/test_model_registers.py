@@ -23,6 +23,24 @@ def test_new_fields_keep_implemented_bits(addr, bits):
     assert cfg.read(addr) == (bits & ~0x0000FF00) | (0x5600 & bits)
 
 
+# Slave-role acquisition: KP_ACQ 2, KI_ACQ 6, STEP 8192 and START 8192 at reset
+@pytest.mark.parametrize("addr,reset,bits", [(0x0114, 0x2000_0602, 0xFFFF_1F1F),
+                                             (0x0118, 0x0000_2000, 0x0000_FFFF)])
+def test_gear_and_acquisition_start_registers(addr, reset, bits):
+    cfg = Config()
+    assert cfg.read(addr) == reset
+    assert cfg.write(addr, 0xFFFFFFFF)
+    assert cfg.read(addr) == bits
+    assert cfg.write(addr, 0)
+    assert cfg.read(addr) == 0
+    cfg.write(addr, 0x0000_0007)
+    s = cfg.settings()
+    if addr == 0x0118:
+        assert s.ted_freq_start == 7
+    else:
+        assert (s.ted_kp_acq, s.ted_ki_acq, s.ted_gear_step) == (7, 0, 0)
+
+
 def test_new_fields_decode():
     cfg = Config()
     cfg.write(0xC0, 0x0005_2A81)
