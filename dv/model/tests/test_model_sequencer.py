@@ -58,6 +58,8 @@ def test_export_data_quiet_refresh():
 def test_status_register_and_irq():
     cfg = short_config()
     cfg.write(0x10, 0x3)
+    # Gears off
+    cfg.write(0x114, 0)
     model = RefModel(cfg)
     irq = []
     for T in range(10):
