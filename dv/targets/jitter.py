@@ -48,12 +48,12 @@ def scored(link, channel, after):
     return float(rates.max()), offsets
 
 
-def quiet_and_refresh(runner, length, after=AFTER_EVENT):
+def quiet_and_refresh(runner, length, after=AFTER_EVENT, echo_gain=QUIET_ECHO_GAIN):
     """lpi for `length` windows with the partner silent and the echo drifting, then refresh
     and `after` windows of data."""
     first = runner.T + QUIET_LEAD
     last = first + length
-    runner.channel.quiet(first, last, echo_gain=QUIET_ECHO_GAIN)
+    runner.channel.quiet(first, last, echo_gain=echo_gain)
     runner.run(last + runner.model.cfg.settings().dur_refresh + after,
                lpi=lambda T: int(first <= T < last))
     link = runner.link
@@ -107,7 +107,7 @@ def alarm_retrain(runner, durations=RETRAIN_DURATIONS):
 
 
 def measure(ppm, length, seed, writes, settle, span, hold, kind, skew_percent, half_skew,
-            events, quiet, retrain=RETRAIN_DURATIONS):
+            events, quiet, retrain=RETRAIN_DURATIONS, echo_gain=QUIET_ECHO_GAIN):
     cfg = loop.make_config(loop.parse_writes(writes))
     model = loop.make_model(kind, cfg)
     channel = loop.new_channel(length, seed, ppm=ppm, skew_percent=skew_percent,
@@ -130,7 +130,7 @@ def measure(ppm, length, seed, writes, settle, span, hold, kind, skew_percent, h
         result["events"] = []
         events = [lambda: alarm_retrain(runner, retrain)]
         if quiet:
-            events.insert(0, lambda: quiet_and_refresh(runner, quiet))
+            events.insert(0, lambda: quiet_and_refresh(runner, quiet, echo_gain=echo_gain))
         for event in events:
             try:
                 result["events"].append(event())
@@ -180,6 +180,8 @@ def main():
                         help="after the hold, a quiet and refresh cycle and an MSE-alarm retrain")
     parser.add_argument("--quiet", type=int, default=50_000,
                         help="windows of quiet, 0 for the retrain alone")
+    parser.add_argument("--quiet-echo-gain", type=float, default=QUIET_ECHO_GAIN,
+                        help="our echo's gain at the end of the quiet, against its start")
     parser.add_argument("--retrain", default=",".join(str(d) for d in RETRAIN_DURATIONS),
                         help="echo, FFE, NEXT and DFE windows of the retrain, or 'reset' for "
                              "the register reset values")
@@ -204,7 +206,7 @@ def main():
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(measure, ppm, length, seed, args.writes, args.settle, args.span,
                                args.hold, args.kind, args.skew_percent, args.half_skew,
-                               args.events, args.quiet, retrain)
+                               args.events, args.quiet, retrain, args.quiet_echo_gain)
                    for ppm, length, seed in runs]
         results = [future.result() for future in futures]
 

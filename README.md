@@ -171,14 +171,14 @@ taken on the channel before it.
 | Link budget: SNR the structure can reach at the timing loop's settling phase, worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.1 dB at 1, 30 and 100 m (47.5, 43.5 and 34.7 dB with a half-symbol skew), with the AFE latency of 5 symbols and the spans at the nominal line offset | `dv/targets/bound.py --target 8` |
 | Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met, miss listed after the second attempt. Seed 1 on the models this landing started from: 50.67 against 51.80 dB at 1 m (1.13 dB apart), 39.31 against 40.23 dB at 30 m (0.92 dB apart), and at 100 m the bit-exact link was lost (24.05 against 29.78 dB) with the acquisition gears that this landing turned off at reset. Best figure at 1 m: 0.52 dB apart in a forked run with four DFE fraction bits and finer canceller tail and NEXT taps, which are not made. Seeds 2 and 3 not run, and not re-run with this landing's reset values | `snr.py --seeds 1`, `stages.py --length 1` |
 | Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values on the extended channel: data state at window 328,195, symbol errors 0.18 / 0 / 0 / 0.50 %, slicer SNR 28.96 / 32.14 / 33.74 / 28.13 dB (0.18 / 0 / 0 / 0.65 % and 28.90 / 32.17 / 33.56 / 28.08 dB on the channel before). With the previous reset values (acquisition gears on, alignment check on) every pair was lost (79 to 84 %) | `startup_100m.py` |
-| Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with this landing's reset values: 100 m PASS at -100 ppm (at most 1.9 % symbol errors at the end of the hold) and FAIL at +100 ppm (pair 3 lost, restart, no data within 400,000 windows). 1 m: PASS at +100 ppm in the CI link check, FAIL at -100 ppm (93 %, trend +106 ppm, with the gears off). 30 m: FAIL at -100 ppm (93 %, trend +82 ppm), +100 ppm not re-run. Seeds 2 and 3 not run | `jitter.py --lengths 1,30,100 --ppm`, `test_link.py` |
-| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | -100 ppm with this landing's reset values: PASS, 0.00117 UI rms with a trend of +100.03 ppm. +100 ppm: no data state with the reset values. The previous landing's runs with the gears on gave 0.00106 UI rms and -100.00 ppm at +100 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
+| Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with the frequency acquisition and the reset values, seed 1: 1 m PASS at +100, -100 and 0 ppm, 100 m PASS at +100, -100 and 0 ppm (at most 0.90 % symbol errors), 30 m FAIL at every offset (+100 ppm: 93 % symbol errors on pair 3, -100 and 0 ppm: no data state, the export check restarts). 100 m seed 2: PASS at both offsets. 100 m seed 3: PASS at +100 ppm (3.7 % at the end, pair 2 at 26.2 dB), FAIL at -100 ppm (5.8 %, pair 2 at 25.5 dB), while the same channel at 0 ppm reaches no data state on this design and on the one before. 30 m seed 2 PASS at both offsets, seed 3 PASS at +100 ppm and FAIL at -100 ppm (pair 3). The double-precision model passes 1 and 100 m at both offsets | `jitter.py --lengths 1,30,100 --ppm 100,-100,0`, `jitter.py --seeds 2,3`, `jitter.py --kind float --lengths 1,100` |
+| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | PASS: 0.00087 UI rms with a trend of -100.00 ppm at +100 ppm, 0.00098 UI rms and +100.01 ppm at -100 ppm (seed 1). Seeds 2 and 3: 0.00080 to 0.00091 UI rms, trends within 0.01 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
 | Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows: PASS on the previous landing (the phase moved 0.004 UI, 0.88 % errors after refresh). Retrain with the full phase durations: PASS (at most 0.05 % errors, but the retrain takes 320,000 windows). Retrain with the shortened phases of the script: FAIL (91.7 %), located: the residual-mode echo state pulls the echo canceller back to the far-end level. Not re-run with this landing's reset values | `jitter.py --ppm 100 --events` |
 | Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with `ALIGN_CTRL.ENABLE` set (off at reset): 1 m FAIL, pairs 1 to 3 move and hold data mode with no errors but reach 46.68 / 41.81 / 41.76 / 42.41 dB against needs of 45.7 / 45.4 / 45.5 / 35.9 dB. 30 m FAIL by 0.1 dB on pair 3 (40.88 against 41.0, no move). 100 m PASS (no move). Seed 1 and the bit-exact model only. At the reset value the half-symbol pairs do not move and lose the partner at 1 m | `snr.py --half-skew --against-bound --models fixed` |
 | Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
 | Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
-| Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with this landing's reset values (261 s) | `make test` (`dv/targets/test_link.py`) |
+| Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 and -100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with the acquisition start and gear step scaled to the shortened echo state (315 s for the three) | `make test` (`dv/targets/test_link.py`) |
 | Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU), and the slow slave-role case at +100 ppm matched through a start-up and two code wraps in data | `make test`, `make test-full` |
 | Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS: both runs matched the model on every output with every checker on, the first 30,000 windows on 100 m in 2,734 s and the 10 m start-up (data from window 18,035, 20,040 windows) in 2,343 s, each with its own full-size build, side by side on the shared machine. They ran on this landing's RTL before the 19-window AGC state after a restart, which neither run reaches because neither restarts | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
@@ -277,9 +277,9 @@ restart counter and missed six whose X never reaches an output.
 
 | Issue | Reason |
 | --- | --- |
-| The slave role loses the link at -100 ppm on 1 and 30 m | The loop is released at a dip of the reference pair's MSE before the FFE has converged, and the detector's bias then wins (the loop runs to +106 to +167 ppm). A release dwell of 4,096 or 8,192 windows with a frequency search in 30.5 ppm steps was built and run: it held 1 m or 30 m at -100 ppm but never both, because at 1 m the FFE tracks a phase sliding tens of ppm and the loop locks on a wrong frequency with a low MSE, and the 8,192-window form failed the 1 m slave CI check, so it is not in the design (`dv/targets/README.rst`). A frequency estimate that does not go through the equalizer output is still needed |
-| The slave role loses pair 3 on the 100 m channel at +100 ppm with the reset values | With `TED_GEAR` 0 pair 3 never trains, the export check restarts the start-up and no data state comes within 400,000 windows (`jitter.py --lengths 100 --ppm 100,-100`). With the gears on, the previous reset value, the 100 m link passed at +100 ppm on the previous landing but every pair was lost at 0 ppm. At -100 ppm the 100 m link holds with the reset values. Seeds 2 and 3 not run |
-| The acquisition gears and the alignment check are off at reset | On the 100 m channel of seed 1 at 0 ppm the wide first gear turned the detector's bias into about -200 ppm and every pair was lost, and the alignment check moved pair 3, which needs no move, and lost it. With both off the start-up passes (`dv/targets/README.rst`, 100 m start-up and the reset values). Software can enable either, but no rule yet tells a 100 m pair from one half a symbol off |
+| The slave role loses the 30 m link of channel seed 1 at every partner offset | Pairs 1 to 3 of that channel sit 0.43, 0.43 and 0.37 UI behind the reference pair, which is nearly the half-symbol case of R3-2. The acquisition holds the phase at its own zero, about 0.2 UI early of the training detector's at 30 m, while their FFEs start, and after the release the phase moves on to the training point. The pairs then settle on neither symbol alignment (+100 ppm: pair 3 at 24.1 dB with 93 % symbol errors, -100 and 0 ppm: the export check restarts the start-up). The design before the acquisition passed this channel at 0 ppm because its phase happened to start elsewhere, and lost it at -100 ppm. On a scratch copy of the model, a prefilter of 1 - z^-1/4 held 30 m at 0 and -100 ppm but lost +100 ppm at 30 m and at 100 m, so it is not in. Seeds 2 and 3 at 30 m hold at +100 ppm, and seed 2 at -100 ppm. The per-pair alignment is the fix the architecture names |
+| Pair 2 of the 100 m channel of seed 3 reaches only 25 to 26 dB | In the slave role it holds at +100 ppm (3.7 % symbol errors at the end) and misses at -100 ppm (5.8 %, over the 5 % scoring limit). With the partner on our frequency the same channel reaches no data state within 400,000 windows, with this landing's design and with the one before it (`jitter.py --lengths 30,100 --seeds 3 --ppm 0` on both), and 30 m of seed 3 misses too (up to 37 % after the switch). Not located |
+| The alignment check is off at reset | On the 100 m channel of seed 1 at 0 ppm it moved pair 3, which needs no move, and lost it (previous design). With the frequency acquisition, setting `ALIGN_CTRL.ENABLE` did not change the 30 m seed 1 result at +100 ppm and gave no data state at -100 and 0 ppm (`jitter.py --lengths 30 --writes 0x110=0x1014A681`). No rule yet tells a 100 m pair from one half a symbol off |
 | Pairs half a symbol behind the reference pair lose the partner at 1 m with the reset values, and miss the SNR criterion with the check enabled | With `ALIGN_CTRL.ENABLE` set, pairs 1 to 3 move at 1 m and hold data mode, but pairs 1 and 2 reach 41.8 dB against 45.4 and 45.5 dB. Their DFE-state error is 11 to 13 dB above pair 0's, not located, and deciding right after the reference loop settles gains only 0.2 dB. At 30 m pair 3 misses by 0.1 dB with no move, and 100 m passes. Seed 1 and the bit-exact model only |
 | `test_link_after_full_startup[pair_skew_link]` fails and is marked expected to fail, and `test_align_depths` (slow) has not passed | In `pair_skew_link` the half-symbol pairs do not move in a 20,000-window FFE phase and follow the partner on 43, 44 and 40 % of the decisions. `test_align_depths` matched the model on every output in two runs, with pairs at `SKEW` 0 and 12 moving by -1 and following the partner, but its lane check used the depths written at the start, while the channel's deskew ends at 13 / 0 / 12 / 13. The check against the final deskew has not been run. No test in `make test` moves a pair at the top level |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
