@@ -118,10 +118,11 @@ module lor_csr
     RegDiagCtrl,
     RegTedHold,
     RegTedGear,
+    RegTedFreq,
     RegAlignCtrl
   } rw_reg_e;
 
-  localparam int unsigned NumRwRegs = 34;
+  localparam int unsigned NumRwRegs = 35;
 
   typedef logic [NumRwRegs-1:0][DataW-1:0] rw_image_t;
 
@@ -160,6 +161,7 @@ module lor_csr
       RegDiagCtrl: return 14'h0039;
       RegTedHold: return 14'h003B;
       RegTedGear: return 14'h0045;
+      RegTedFreq: return 14'h0046;
       RegAlignCtrl: return 14'h0044;
       default: return '1;
     endcase
@@ -190,6 +192,7 @@ module lor_csr
       RegDiagCtrl: return 32'hFFFF_FF30;
       RegTedHold: return 32'hFFFF_001F;
       RegTedGear: return 32'hFFFF_1F1F;
+      RegTedFreq: return 32'h0000_FFFF;
       RegAlignCtrl: return 32'hFF1F_FFF1;
       default: return '0;
     endcase
@@ -218,7 +221,8 @@ module lor_csr
       RegTedCtrl: return 32'h0002_4008;
       RegTedAcquire: return 32'h0000_1000;
       RegTedHold: return 32'h2000_000F;
-      RegTedGear: return 32'h0000_0000;
+      RegTedGear: return 32'h2000_0602;
+      RegTedFreq: return 32'h0000_2000;
       RegMseThreshEcho: return 32'd0;
       RegMseThreshFfe: return 32'd50;
       RegMseThreshNext: return 32'd8;
@@ -304,6 +308,7 @@ module lor_csr
     cfg.ted_gear_kp_acq = image[RegTedGear][4:0];
     cfg.ted_gear_ki_acq = image[RegTedGear][12:8];
     cfg.ted_gear_step = image[RegTedGear][31:16];
+    cfg.ted_freq_start = image[RegTedFreq][TedFreqStartW-1:0];
     cfg.align.enable = image[RegAlignCtrl][0];
     cfg.align.dwell = image[RegAlignCtrl][7:4];
     cfg.align.minus = image[RegAlignCtrl][11:8];

@@ -129,6 +129,7 @@ package lor_pkg;
   localparam int unsigned PhaseCodeLsb = 14;
   localparam int unsigned TedGearW = 4;
   localparam int unsigned TedGearStepW = 16;
+  localparam int unsigned TedFreqStartW = 16;
 
   // Front end
   localparam int unsigned PgaW = 6;
@@ -308,6 +309,8 @@ package lor_pkg;
     logic ted;
     logic mse;
     logic hold;
+    // Slave-role frequency acquisition window of the echo state
+    logic freq;
   } loop_ctrl_t;
 
   // Step-size schedule entry for one group
@@ -368,6 +371,8 @@ package lor_pkg;
     logic [4:0] ted_gear_kp_acq;
     logic [4:0] ted_gear_ki_acq;
     logic [TedGearStepW-1:0] ted_gear_step;
+    // Slave-role frequency acquisition in the echo state, off while 0
+    logic [TedFreqStartW-1:0] ted_freq_start;
     // Convergence thresholds of the adaptation phases and of export
     logic [NumThresholds-1:0][31:0] mse_threshold;
     // MSE alarm and retrain

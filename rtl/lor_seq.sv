@@ -13,7 +13,8 @@ module lor_seq
     input logic clk_i,
     input logic rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the time base, the start bit, durations, schedule and alarm fields are used
+    // Only the time base, the start bit, durations, schedule, alarm and acquisition
+    // fields are used
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -327,6 +328,12 @@ module lor_seq
     end
   end
 
+  // Frequency acquisition window, from START windows into the echo state
+  logic freq_window;
+
+  assign freq_window = (state_q == SeqEcho) && (cfg_i.ted_freq_start != '0) &&
+      (count_q >= DurW'(cfg_i.ted_freq_start));
+
   // Loop enables
   always_comb begin
     seq_all_loop_o.agc  = (state_q == SeqAgc);
@@ -335,6 +342,7 @@ module lor_seq
     seq_all_loop_o.ted  = adapting && (state_q >= cfg_i.start_ted);
     seq_all_loop_o.mse  = (state_q >= SeqAgc) && (state_q <= SeqData);
     seq_all_loop_o.hold = low_power;
+    seq_all_loop_o.freq = freq_window;
   end
 
   // State, export status and transmit mode

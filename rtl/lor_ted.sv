@@ -9,7 +9,9 @@
 // keeps turning the phase in every window and the gains shift in gears. In the
 // master role a slew-limited follower with a deadband drives the code instead,
 // a step across a whole symbol is sent out as a realignment, and a step that
-// would take the transmit lines out of their range is blocked.
+// would take the transmit lines out of their range is blocked. In the slave
+// role the loop first acquires the frequency in the echo state, on a
+// sign-decision Mueller-Muller detector of the residual errors.
 module lor_ted
   import lor_pkg::*;
 (
@@ -88,22 +90,50 @@ module lor_ted
   localparam int unsigned DetectW = TripleW + SoftW;
   localparam int unsigned DataShift = 2;
   localparam int unsigned TrainShift = ErrShift + DataShift;
+  localparam logic [DetectW-1:0] TrainLow = (DetectW'(1) << TrainShift) - 1'b1;
+
+  // The acquisition detector works on z(n) = e(n) - rs(e(n - 1), 1). Half
+  // the error and the previous z are kept for the next window.
+  localparam int unsigned ResidualW = ErrW + 1;
 
   logic [PairIdxW-1:0] ref_pair;
   logic [NumPairs-1:0][ErrW-1:0] err_prev_q;
   logic [NumPairs-1:0][TripleW-1:0] err_triple_q;
+  logic [NumPairs-1:0][ErrW-1:0] err_half_q;
+  logic [NumPairs-1:0][ResidualW-1:0] residual_prev_q;
+  logic [NumPairs-1:0][ErrW-1:0] err_half;
+  logic [NumPairs-1:0][ResidualW-1:0] residual;
 
   assign ref_pair = cfg_i.ref_pair;
 
+  // rs(value, 1), halves away from zero
+  function automatic logic [ErrW-1:0] half_round(logic [ErrW-1:0] value);
+    logic signed [ErrW-1:0] floor_half;
+    floor_half = signed'(value) >>> 1;
+    return floor_half + ErrW'(value[0] & !value[ErrW-1]);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      err_half[p] = half_round(slc_ted_out_s9_i[p].err);
+      residual[p] = ResidualW'(signed'(slc_ted_out_s9_i[p].err)) -
+          ResidualW'(signed'(err_half_q[p]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_prev_q   <= '0;
+      err_prev_q <= '0;
       err_triple_q <= '0;
+      err_half_q <= '0;
+      residual_prev_q <= '0;
     end else if (window_load) begin
       for (int p = 0; p < NumPairs; p++) begin
         err_prev_q[p] <= slc_ted_out_s9_i[p].err;
         err_triple_q[p] <= TripleW'(signed'(slc_ted_out_s9_i[p].err)) +
             (TripleW'(signed'(slc_ted_out_s9_i[p].err)) <<< 1);
+        err_half_q[p] <= err_half[p];
+        residual_prev_q[p] <= residual[p];
       end
     end
   end
@@ -112,7 +142,9 @@ module lor_ted
   // that ted is bits 29 to 2 of the sum. In data mode
   // x = 2^9 TARGET - 3 v e + 1 + [3 v e < 0], where -floor(y / 4) is taken
   // as floor((3 - y) / 4) and -(s + c) as ~s + ~c + 2. In the other modes
-  // x = 2^9 TARGET -+ 2^11 e, with -2^11 e as (~e << 11) + 2^11.
+  // x = 2^9 TARGET -+ 2^11 e, with -2^11 e as (~e << 11) + 2^11. While the
+  // slave role acquires, x = 2^11 (sg(z) z' - sg(z') z) without the target,
+  // with z' the previous window's z and both negations taken the same way.
   logic signed [ErrW-1:0] err_prev;
   logic signed [SoftW-1:0] unreduced;
   logic data_mode;
@@ -122,6 +154,18 @@ module lor_ted
   logic [DetectW-1:0] product_sum;
   logic [DetectW-1:0] product_carry;
   logic [DetectW-1:0] err_row;
+  logic acquiring;
+  logic residual_negative;
+  logic residual_prev_positive;
+  logic [DetectW-1:0] residual_row;
+  logic [DetectW-1:0] residual_prev_row;
+  logic [1:0] residual_fix;
+
+  assign residual_negative = residual[ref_pair][ResidualW-1];
+  assign residual_prev_positive = !residual_prev_q[ref_pair][ResidualW-1];
+  assign residual_row = DetectW'(signed'(residual[ref_pair])) << TrainShift;
+  assign residual_prev_row = DetectW'(signed'(residual_prev_q[ref_pair])) << TrainShift;
+  assign residual_fix = 2'(residual_negative) + 2'(residual_prev_positive);
 
   assign err_prev = err_prev_q[ref_pair];
   assign unreduced = slc_ted_out_s9_i[ref_pair].unreduced;
@@ -149,7 +193,11 @@ module lor_ted
   logic [DetectW-1:0] detect_carry_q;
 
   always_comb begin
-    if (data_mode) begin
+    if (acquiring) begin
+      row_a = residual_negative ? ~residual_prev_row & ~TrainLow : residual_prev_row;
+      row_b = residual_prev_positive ? ~residual_row & ~TrainLow : residual_row;
+      row_c = DetectW'(residual_fix) << TrainShift;
+    end else if (data_mode) begin
       row_a = target_row | DetectW'(3 + product_negative);
       row_b = ~product_sum;
       row_c = ~product_carry;
@@ -200,6 +248,7 @@ module lor_ted
   logic [HoldLevelW:0] hold_step_shift;
 
   assign hold_active = (cfg_i.ted_hold_level != '0) & !hold_release_q;
+  assign acquiring = seq_ted_loop_i.freq & !cfg_i.role_master & !hold_release_q;
   assign mse_wide = HoldCompareW'(mse_ref_q);
   assign hold_count_inc = {1'b0, hold_count_q} + 1'b1;
   assign hold_step_shift = {1'b0, cfg_i.ted_hold_level} + (HoldLevelW + 1)'(HoldStepMargin);
@@ -402,16 +451,19 @@ module lor_ted
   logic limit_high;
   logic limit_low;
 
-  assign loop_take  = seq_ted_loop_i.ted & slc_ted_qualify_i[ref_pair] & !hold_active;
+  assign loop_take = ((seq_ted_loop_i.ted & !hold_active) | acquiring) &
+      slc_ted_qualify_i[ref_pair];
   assign limit_high = cfg_i.role_master & !lead[PhaseAccW-1] & !lead_high[PhaseAccW-1];
-  assign limit_low  = cfg_i.role_master & lead[PhaseAccW-1] & lead_low[PhaseAccW-1];
+  assign limit_low = cfg_i.role_master & lead[PhaseAccW-1] & lead_low[PhaseAccW-1];
 
   // Loop filter. Once the master-role phase is acquired the integrator
   // holds, because the partner is loop-timed to us and has no frequency
   // offset to track. It also holds in a window whose crossing is blocked at
   // the edge of the line range. In the slave role the phase advances by the
   // integrator in every window, so a hold of the loop keeps the acquired
-  // frequency.
+  // frequency. A search step falls in a running window only when the loop
+  // acquires with LOOP_START.TED at the echo state, and it then flips the
+  // updated phase.
   logic line_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,7 +481,7 @@ module lor_ted
           phase_q <= {follow_pos_q - limit, PhaseCodeLsb'(0)};
         end else begin
           if (!acquired_q && !line_block_q) integ_q <= integ_d;
-          phase_q <= phase_next;
+          phase_q <= hold_step ? phase_next ^ HalfSymbol : phase_next;
         end
       end else if (hold_step) begin
         phase_q <= (cfg_i.role_master ? phase_q : phase_base_q) ^ HalfSymbol;

@@ -28,5 +28,6 @@ bind lor_ted lor_ted_chk u_lor_ted_chk (
     .phase_q(phase_q),
     .follow_pos_q(follow_pos_q),
     .last_up_q(last_up_q),
-    .last_down_q(last_down_q)
+    .last_down_q(last_down_q),
+    .loop_take(loop_take)
 );

@@ -32,7 +32,8 @@ module lor_ted_chk
     input logic [PhaseAccW-1:0] phase_q,
     input logic [FollowW-1:0] follow_pos_q,
     input logic last_up_q,
-    input logic last_down_q
+    input logic last_down_q,
+    input logic loop_take
 );
 
   // Checks start once a reset has been seen, so the unknown contents before
@@ -58,15 +59,20 @@ module lor_ted_chk
     return (value + (longint'(1) <<< (shift - 1)) - (value < 0 ? 1 : 0)) >>> shift;
   endfunction
 
-  // Previous error of every pair, kept apart from the design
-  longint err_prev_q[NumPairs];
+  // Previous two errors of every pair, kept apart from the design
+  longint err_prev_q  [NumPairs];
+  longint err_before_q[NumPairs];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < NumPairs; p++) err_prev_q[p] <= 0;
+      for (int p = 0; p < NumPairs; p++) begin
+        err_prev_q[p]   <= 0;
+        err_before_q[p] <= 0;
+      end
     end else if (window_load) begin
       for (int p = 0; p < NumPairs; p++) begin
-        err_prev_q[p] <= longint'($signed(slc_ted_out_s9_i[p].err));
+        err_prev_q[p]   <= longint'($signed(slc_ted_out_s9_i[p].err));
+        err_before_q[p] <= err_prev_q[p];
       end
     end
   end
@@ -102,6 +108,9 @@ module lor_ted_chk
   // Expected detector and loop state in plain integer arithmetic. The loop
   // state is a flop of its own, compared with the unit in every cycle.
   longint ted_expected;
+  longint residual;
+  longint residual_prev;
+  logic acquiring;
   longint flywheel;
   longint integ_step;
   longint integ_wide;
@@ -118,8 +127,14 @@ module lor_ted_chk
 
   always_comb begin
     ref_pair = int'(cfg_i.ref_pair);
-    // The slicer sets the lowest decision bit in data mode only
-    if (slc_ted_out_s9_i[ref_pair].dec[0]) begin
+    residual = longint'($signed(slc_ted_out_s9_i[ref_pair].err)) -
+        round_shift(err_prev_q[ref_pair], 1);
+    residual_prev = err_prev_q[ref_pair] - round_shift(err_before_q[ref_pair], 1);
+    if (acquiring) begin
+      ted_expected = ((residual >= 0 ? residual_prev : -residual_prev) -
+                      (residual_prev >= 0 ? residual : -residual)) * 512;
+    end else if (slc_ted_out_s9_i[ref_pair].dec[0]) begin
+      // The slicer sets the lowest decision bit in data mode only
       ted_expected = longint'(cfg_i.ted_target) * 128 - round_shift(
           3 * longint'($signed(slc_ted_out_s9_i[ref_pair].unreduced)) * err_prev_q[ref_pair], 2);
     end else begin
@@ -152,6 +167,7 @@ module lor_ted_chk
 
   assign mse_ref = longint'(mon_ted_mse_i[ref_pair]);
   assign held = cfg_i.ted_hold_level != 0 && !hold_release_q;
+  assign acquiring = seq_ted_loop_i.freq && !cfg_i.role_master && !hold_release_q;
   assign hold_below_step = mse_ref < (longint'(1) <<< (cfg_i.ted_hold_level + 1));
   assign hold_step = window_load && seq_ted_loop_i.ted && held && !hold_below_step &&
       cfg_i.ted_hold_step != 0 && hold_count_q + 1 >= longint'(cfg_i.ted_hold_step);
@@ -172,7 +188,8 @@ module lor_ted_chk
     end
   end
 
-  assign loop_update = window_load && seq_ted_loop_i.ted && slc_ted_qualify_i[ref_pair] && !held;
+  assign loop_update = window_load && slc_ted_qualify_i[ref_pair] &&
+      ((seq_ted_loop_i.ted && !held) || acquiring);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,7 +203,7 @@ module lor_ted_chk
           ((longint'(1) <<< FollowW) - 1)) <<< PhaseCodeLsb;
     end else if (loop_update) begin
       if (!ted_csr_phase_acquired_o && !ted_seq_line_block_o) integ_model_q <= integ_next;
-      phase_model_q <= phase_expected;
+      phase_model_q <= hold_step ? phase_expected ^ (longint'(1) <<< 23) : phase_expected;
     end else if (hold_step) begin
       phase_model_q <= (cfg_i.role_master ? phase_model_q : flywheel) ^ (longint'(1) <<< 23);
     end else if (window_load && !cfg_i.role_master) begin
@@ -452,6 +469,25 @@ module lor_ted_chk
   a_line_block_irq_pulse :
   assert property (@(posedge clk_i) disable iff (checks_off)
       !window_load |=> !ted_csr_irq_o.line_block);
+
+  // The slave-role code wraps through whole symbols at a frequency offset,
+  // and nothing downstream may take that for a line move
+  a_slave_line_target :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (!cfg_i.role_master && !(window_load && seq_ted_restart_i)) |=> $stable(
+      ted_afe_line_target_o
+  ));
+
+  // In the echo state the loop runs only while it acquires, unless
+  // LOOP_START.TED enables it there
+  a_echo_loop_acquiring :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && loop_take && seq_ted_state_i == SeqEcho && !seq_ted_loop_i.ted) |->
+      acquiring);
+
+  a_loop_take :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load |-> loop_take == loop_update);
 
   a_slave_no_realign :
   assert property (@(posedge clk_i) disable iff (checks_off)
