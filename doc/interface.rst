@@ -461,10 +461,17 @@ its value while ``PSEL`` is low.
    * - 0x0114
      - TED_GEAR
      - RW
-     - 0
+     - 0x2000_0602
      - [4:0] KP_ACQ and [12:8] KI_ACQ (slave-role timing loop gains of gear
        0), [31:16] STEP (running windows per gear, 0 runs at ``TED_KP`` and
        ``TED_KI`` at once)
+   * - 0x0118
+     - TED_FREQ
+     - RW
+     - 0x2000
+     - [15:0] START (windows into the echo state after which the slave-role
+       loop acquires the frequency until its release, 0 turns the
+       acquisition off)
    * - 0x8000 to 0xFFFC
      - coefficient window
      - RW
@@ -495,8 +502,8 @@ dropped.
 
 ``STATUS.LINE_BLOCK``, ``PHASE.LINE_OFFSET`` and the line offset in
 ``DIAG_DISTANCE`` follow the specification's Range of the line offset and
-Cable diagnostics subsections, and ``PHASE.GEAR``, ``STATUS.FREQ_LOCKED`` and
-``TED_GEAR`` its Slave role subsection of the Timing loop. Every status field
+Cable diagnostics subsections, and ``PHASE.GEAR``, ``STATUS.FREQ_LOCKED``,
+``TED_GEAR`` and ``TED_FREQ`` its Slave role subsection of the Timing loop. Every status field
 shows the value held in the window of the read.
 
 Interrupts

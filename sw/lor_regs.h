@@ -51,6 +51,7 @@
 #define LOR_ALIGN_OFFSET              0x010Cu
 #define LOR_ALIGN_CTRL_OFFSET         0x0110u
 #define LOR_TED_GEAR_OFFSET           0x0114u
+#define LOR_TED_FREQ_OFFSET           0x0118u
 #define LOR_COEF_WINDOW_OFFSET        0x8000u
 #define LOR_COEF_WINDOW_END           0xFFFCu
 
@@ -105,7 +106,8 @@
 #define LOR_DIAG_DISTANCE_RESET       0x00000000u
 #define LOR_ALIGN_RESET               0x00000000u
 #define LOR_ALIGN_CTRL_RESET          0x1014A680u
-#define LOR_TED_GEAR_RESET            0x00000000u
+#define LOR_TED_GEAR_RESET            0x20000602u
+#define LOR_TED_FREQ_RESET            0x00002000u
 
 /* CTRL */
 #define LOR_CTRL_START_SHIFT          0u
@@ -343,6 +345,10 @@
 #define LOR_TED_GEAR_KI_ACQ_MASK      0x00001F00u
 #define LOR_TED_GEAR_STEP_SHIFT       16u
 #define LOR_TED_GEAR_STEP_MASK        0xFFFF0000u
+
+/* TED_FREQ, START 0 turns the slave-role acquisition off */
+#define LOR_TED_FREQ_START_SHIFT      0u
+#define LOR_TED_FREQ_START_MASK       0x0000FFFFu
 
 /* Coefficient window, full size. Words are sign-extended tap registers. */
 #define LOR_EC_TAPS                   224u

@@ -366,10 +366,12 @@ module lor_seq_chk
       (seq_pcs_tx_mode_o == TxSilence) == (state == SeqIdle) &&
       (seq_pcs_tx_mode_o == TxData) == (state >= SeqData));
 
-  // Frequency acquisition window, from START windows into the echo state
+  // Frequency acquisition window, from START windows into the echo state.
+  // The window count is reloaded a cycle after the state moves, so the
+  // check is taken at the window edge.
   a_freq_window :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      seq_all_loop_o.freq == (state == SeqEcho && cfg_i.ted_freq_start != '0 &&
+      window_load |-> seq_all_loop_o.freq == (state == SeqEcho && cfg_i.ted_freq_start != '0 &&
       windows_q >= (DurW + 1)'(cfg_i.ted_freq_start)));
 
   a_outputs_at_window_edge :

@@ -44,12 +44,14 @@ RW_REGS = {
     0x00E0: (0xFFFF_FFFF, 0),                 # ALARM_THRESH
     0x00E4: (0xFFFF_FF30, 0),                 # DIAG_CTRL, START reads 0
     0x0110: (0xFF1F_FFF1, 0x1014_A680),       # ALIGN_CTRL
-    0x0114: (0xFFFF_1F1F, 0x0000_0000),       # TED_GEAR
+    0x0114: (0xFFFF_1F1F, 0x2000_0602),       # TED_GEAR
+    0x0118: (0x0000_FFFF, 0x0000_2000),       # TED_FREQ
 }
 
 CTRL = 0x0004
 ALIGN_CTRL = 0x0110
 TED_GEAR = 0x0114
+TED_FREQ = 0x0118
 IRQ_STATUS = 0x000C
 IRQ_ENABLE = 0x0010
 DIAG_CTRL = 0x00E4
@@ -112,7 +114,7 @@ def cfg_word(regs, diag_start=0):
                (16, field(regs[0x00C4], 0, 16)), (5, field(regs[0x00EC], 0, 5)),
                (16, field(regs[0x00EC], 16, 16))]
     fields += [(5, field(regs[TED_GEAR], 0, 5)), (5, field(regs[TED_GEAR], 8, 5)),
-               (16, field(regs[TED_GEAR], 16, 16))]
+               (16, field(regs[TED_GEAR], 16, 16)), (16, field(regs[TED_FREQ], 0, 16))]
     fields += [(32, regs[a]) for a in reversed(THRESH_ADDRS)]
     fields += [(1, field(alarm, 31, 1)), (4, field(alarm, 16, 4)), (16, field(alarm, 0, 16)),
                (32, regs[0x00E0])]
@@ -131,7 +133,7 @@ DIAG_START_BIT = ALIGN_CTRL_WIDTH + 16 + 8 + 2
 
 
 CFG_WIDTH = (1 + 1 + 2 + 16 + 8 + 4 + 16 + 20 + 22 + 8 + 14 + 4 + 5 * 20 + 6 * 20 + 12
-             + 8 + 8 + 3 + 16 + 5 + 16 + 5 + 5 + 16 + 5 * 32 + 1 + 4 + 16 + 32 + 1 + 2 + 8 + 16
+             + 8 + 8 + 3 + 16 + 5 + 16 + 5 + 5 + 16 + 16 + 5 * 32 + 1 + 4 + 16 + 32 + 1 + 2 + 8 + 16
              + ALIGN_CTRL_WIDTH)
 
 

@@ -15,6 +15,7 @@ THRESH_DATA = 0x00D8
 ALARM_CTRL = 0x00DC
 ALARM_THRESH = 0x00E0
 MSE_CTRL = 0x0058
+TED_FREQ = 0x0118
 COUNT_MAX = (1 << 20) - 1
 RESTART_AGC = 19
 # irq_events_t bits
@@ -51,6 +52,8 @@ class SeqModel:
         loops = [int(st == AGC)]
         loops += [int(adapting and st >= field(loop_start, lsb, 4)) for lsb in (0, 8, 16)]
         loops += [int(AGC <= st <= DATA), int(st in (QUIET, REFRESH))]
+        freq_start = field(regs[TED_FREQ], 0, 16)
+        loops += [int(st == ECHO and freq_start != 0 and self.count >= freq_start)]
         loop_word = pack([(1, bit) for bit in loops])
         tx_mode = 0 if st == IDLE else 1 if st <= EXPORT else 2
         return {"state": st, "group": group_word, "loop": loop_word,
@@ -209,6 +212,7 @@ async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.
             regs[addr] &= ~(int(rng.random() < 0.7) << 31)
             regs[0x0044] = pack([(12, 0), (4, rng.randrange(10)), (4, 0), (4, rng.randrange(10)),
                                  (4, 0), (4, rng.randrange(10))])
+            regs[TED_FREQ] = rng.choice([0, 1, 2, 3, 5, 0xFFFF])
         if mse_churn:
             # MSE values near the thresholds, so every compare goes both ways
             base = rng.choice([100, 1000, 5000])
@@ -284,6 +288,39 @@ async def exact_phase_lengths(dut):
     for state, length in durations.items():
         assert states.count(state) == max(length, 1), f"state {state}: {states}"
     assert states[-1] == EXPORT
+
+
+@cocotb.test()
+async def frequency_window(dut):
+    """The acquisition bit is set from TED_FREQ.START windows into the echo state
+    to its end, in no other state, and never while START is 0."""
+    bench = WindowBench(dut)
+    regs = default_regs()
+    echo_length = 20
+    for state, length in {AGC: 3, ECHO: echo_length, FFE: 4, NEXT: 2, DFE: 2}.items():
+        regs[DURATION_ADDRS[state]] = length
+    regs[THRESH_DATA] = 0
+    regs[0x0004] = 1
+
+    def drive():
+        bench.set_cfg(regs)
+        dut.afe_seq_lpi_s0_i.value = 0
+        dut.afe_seq_data_start_s0_i.value = 0
+        dut.ted_seq_line_block_i.value = 0
+
+    for start in (7, 1, echo_length - 1, echo_length, 0):
+        regs[TED_FREQ] = start
+        dut.rst_ni.value = 0
+        await bench.start(drive)
+        seen = []
+        for _ in range(40):
+            out = await bench.step(drive=drive, sample=sample(dut))
+            seen.append((out["state"], out["loop"] & 1))
+        echo = [bit for state, bit in seen if state == ECHO]
+        assert len(echo) == echo_length, seen
+        expected = [int(start != 0 and count >= start) for count in range(echo_length)]
+        assert echo == expected, f"START {start}: {echo}"
+        assert not any(bit for state, bit in seen if state != ECHO), f"START {start}: {seen}"
 
 
 @cocotb.test()

@@ -56,6 +56,16 @@ def detector(target, symbol, err_prev):
     return (target << 7) - sign * (err_prev << 9)
 
 
+def acquisition_detector(err, err_prev, err_before):
+    """ted while the slave role acquires: with z(n) = e(n) - rs(e(n - 1), 1),
+    (sg(z(n)) z(n - 1) - sg(z(n - 1)) z(n)) 2^9, where sg(0) is +1."""
+    z = err - rs(err_prev, 1)
+    z_prev = err_prev - rs(err_before, 1)
+    sign = 1 if z >= 0 else -1
+    sign_prev = 1 if z_prev >= 0 else -1
+    return (sign * z_prev - sign_prev * z) * 512
+
+
 def follow_diff(u, o):
     """(u - o) mod 2^14 read as a signed 14-bit number."""
     d = (u - o) % FOLLOW_MOD
@@ -88,6 +98,7 @@ class TedModel:
 
     def __init__(self):
         self.err_prev = [0] * NUM_PAIRS
+        self.err_before = [0] * NUM_PAIRS
         self.integ = 0
         self.phase = 0
         self.saturated = 0
@@ -118,6 +129,18 @@ class TedModel:
         self.gear = 0
         self.gear_count = 0
         self.flywheel_windows = 0
+        self.acquiring_windows = 0
+
+    def acquiring(self, master, freq):
+        """Slave-role frequency acquisition until the hold releases."""
+        return bool(freq and not master and not self.released)
+
+    def detect(self, err, symbols, ref_pair, target, master=0, freq=0):
+        """ted of this window, err the errors of this window."""
+        r = ref_pair
+        if self.acquiring(master, freq):
+            return acquisition_detector(err[r], self.err_prev[r], self.err_before[r])
+        return detector(target, symbols[r], self.err_prev[r])
 
     def code(self, master=0):
         if master:
@@ -149,14 +172,17 @@ class TedModel:
 
     def advance(self, err, symbols, qualify, enable, restart, ref_pair, kp, ki, target,
                 master=0, slew=0, deadband=0, acquire=0, window=None, state=0, block=False,
-                hold_level=0, hold_step=0, mse_ref=0, gear=(0, 0, 0)):
+                hold_level=0, hold_step=0, mse_ref=0, gear=(0, 0, 0), freq=0):
         """block: a diagnostics search is busy or a canceller group is frozen.
         mse_ref: the reference pair's MSE status held in this window.
-        gear: TED_GEAR's KP_ACQ, KI_ACQ and STEP."""
+        gear: TED_GEAR's KP_ACQ, KI_ACQ and STEP.
+        freq: the sequencer's frequency acquisition window."""
         r = ref_pair
-        ted = detector(target, symbols[r], self.err_prev[r])
+        acquiring = self.acquiring(master, freq)
+        ted = self.detect(err, symbols, r, target, master, freq)
         assert -(1 << 27) <= ted < (1 << 27)
         self.realign = (0, 0)
+        self.err_before = list(self.err_prev)
         self.err_prev = list(err)
         block = block or state == SEQ_EXPORT or self.settle > 0
         self.settle = DATA_SETTLE if state == SEQ_EXPORT else max(self.settle - 1, 0)
@@ -195,7 +221,8 @@ class TedModel:
         # Loop equations. In the slave role the integrator turns the phase in
         # every window.
         integ, phase = self.integ, self.phase
-        running = enable and qualify[r] and not held
+        running = bool((enable and not held or acquiring) and qualify[r])
+        self.acquiring_windows += int(acquiring and running)
         if running:
             integ = self.integ + rs(ted, ki_used)
             if integ > (1 << 31) - 1 or integ < -(1 << 31):
@@ -540,7 +567,8 @@ class MasterRun:
         self.regs[TED_HOLD] = 0
         self.regs[TED_GEAR] = 0
         self.now = dict(err=[0] * NUM_PAIRS, symbols=[training(1)] * NUM_PAIRS, qualify=[1] * NUM_PAIRS,
-                        enable=0, restart=0, state=SEQ_FFE, diag_busy=0, mse=[0] * NUM_PAIRS)
+                        enable=0, restart=0, state=SEQ_FFE, diag_busy=0, mse=[0] * NUM_PAIRS,
+                        freq=0)
         self.seen = []
 
     def drive(self):
@@ -549,7 +577,7 @@ class MasterRun:
         self.dut.slc_ted_out_s9_i.value = slicer_word(
             [{"err": e, **x} for e, x in zip(now["err"], now["symbols"])])
         self.dut.slc_ted_qualify_i.value = sum(q << p for p, q in enumerate(now["qualify"]))
-        self.dut.seq_ted_loop_i.value = loop_word(ted=now["enable"])
+        self.dut.seq_ted_loop_i.value = loop_word(ted=now["enable"], freq=now["freq"])
         self.dut.seq_ted_restart_i.value = now["restart"]
         self.dut.seq_ted_state_i.value = now["state"]
         self.dut.mon_ted_diag_busy_i.value = now["diag_busy"]
@@ -569,7 +597,8 @@ class MasterRun:
                     line_block=int(dut.ted_csr_line_block_o.value),
                     seq_block=int(dut.ted_seq_line_block_o.value),
                     gear=int(dut.ted_csr_gear_o.value),
-                    freq_locked=int(dut.ted_csr_freq_locked_o.value))
+                    freq_locked=int(dut.ted_csr_freq_locked_o.value),
+                    ted=to_signed(int(dut.ted.value), 28))
 
     def _sample_irq(self):
         return int(self.dut.ted_csr_irq_o.value)
@@ -594,7 +623,9 @@ class MasterRun:
                         freq_locked=m.freq_locked(master, regs[TED_HOLD] & 0x1F,
                                                   regs[LOOP_GAIN] >> 16 & 31,
                                                   regs[LOOP_GAIN] >> 24 & 31,
-                                                  gear_fields(regs[TED_GEAR])))
+                                                  gear_fields(regs[TED_GEAR])),
+                        ted=m.detect(now["err"], now["symbols"], regs[CTRL] >> 4 & 3,
+                                     regs[TED_CTRL] & 0xFF, master, now["freq"]))
         assert seen == expected, f"window {window}: saw {seen}, expected {expected}"
         expected_irq = m.irq() << IRQ_LINE_BLOCK
         assert irq == expected_irq, f"window {window}: irq {irq:#x}, expected {expected_irq:#x}"
@@ -606,7 +637,7 @@ class MasterRun:
                   regs[TED_CTRL] & 0xFF, master, regs[TED_CTRL] >> 8 & 0xFF,
                   regs[TED_CTRL] >> 16 & 7, regs[TED_ACQUIRE], window, now["state"],
                   bool(now["diag_busy"] or frozen), regs[TED_HOLD] & 0x1F, regs[TED_HOLD] >> 16,
-                  now["mse"][regs[CTRL] >> 4 & 3], gear_fields(regs[TED_GEAR]))
+                  now["mse"][regs[CTRL] >> 4 & 3], gear_fields(regs[TED_GEAR]), now["freq"])
         return seen
 
     def crossings(self):
@@ -1304,3 +1335,141 @@ async def slave_gears_stop_at_fifteen(dut):
     for _ in range(20):
         seen = await run.step(drift=0.2, enable=1)
         assert (seen["gear"], seen["freq_locked"]) == (0, 0)
+
+
+# Slave-role frequency acquisition. The sequencer's window bit stands for the
+# echo state from TED_FREQ.START on, and LOOP_START.TED is later, so the loop
+# itself is disabled.
+SEQ_ECHO = 2
+ACQ_HOLD_LEVEL = 10
+
+
+def acquisition_run(dut, ref_pair=2):
+    run = MasterRun(dut)
+    run.regs[CTRL] = ref_pair << 4
+    run.regs[TED_HOLD] = ACQ_HOLD_LEVEL | 4 << 16
+    run.now.update(state=SEQ_ECHO, mse=[1 << 20] * NUM_PAIRS)
+    return run
+
+
+@cocotb.test()
+async def acquisition_detector_values(dut):
+    """While acquiring, ted is the sign-decision detector of z(n) = e(n) -
+    rs(e(n - 1), 1) on the reference pair, checked against the formula
+    computed here from the errors driven: extremes, odd negative errors whose
+    half rounds away from zero, and z of exactly 0. The master role keeps the
+    training detector."""
+    rng = random.Random(21)
+    run = acquisition_run(dut)
+    run.regs[TED_GEAR] = gear_word(8, 16, 0)
+    run.regs[LOOP_GAIN] = 20 << 16 | 30 << 24
+    await run.start()
+    sequence = [ERR_MAX, ERR_MAX, ERR_MIN, ERR_MIN, ERR_MAX, ERR_MIN, -3, -2, -1, 0, -1, -1,
+                5, 3, 2, 1, 1, 0, 0, -7, -4, -2, -1]
+    sequence += [rng.randrange(ERR_MIN, ERR_MAX + 1) for _ in range(150)]
+    sequence += [rng.randrange(-8, 9) for _ in range(150)]
+    history = [0, 0]
+    zeros = rounded = 0
+    for err in sequence:
+        others = [rng.randrange(ERR_MIN, ERR_MAX + 1) for _ in range(NUM_PAIRS)]
+        others[2] = err
+        seen = await run.step(err=others, freq=1, symbols=[training(rng.choice([1, -1]))] * 4,
+                              qualify=[int(rng.random() < 0.5)] * NUM_PAIRS)
+        expected = acquisition_detector(err, history[-1], history[-2])
+        assert seen["ted"] == expected, (err, history[-2:], seen["ted"], expected)
+        zeros += int(err - rs(history[-1], 1) == 0)
+        rounded += int(history[-1] < 0 and history[-1] % 2 == 1)
+        history.append(err)
+    assert zeros >= 10 and rounded >= 50, (zeros, rounded)
+    assert run.model.acquiring_windows > 100, run.model.acquiring_windows
+
+    # Master role: the window bit does not change the detector
+    run.regs[CTRL] = 2 << 4 | 1 << 2
+    history = [history[-1]]
+    for _ in range(40):
+        err = rng.randrange(ERR_MIN, ERR_MAX + 1)
+        symbol = training(rng.choice([1, -1]))
+        seen = await run.step(err=[err] * NUM_PAIRS, freq=1, symbols=[symbol] * NUM_PAIRS)
+        assert seen["ted"] == detector(run.regs[TED_CTRL] & 0xFF, symbol, history[-1]), seen
+        history.append(err)
+
+
+@cocotb.test()
+async def acquisition_runs_the_loop_and_gears(dut):
+    """Acquisition windows run the loop at the gear gains and count for the
+    gears. Before the window bit and after the release the disabled slave loop
+    only turns the flywheel, also when the bit comes back in a later echo
+    state."""
+    rng = random.Random(22)
+    run = acquisition_run(dut)
+    kp_acq, ki_acq, step = 2, 6, 16
+    run.regs[TED_GEAR] = gear_word(kp_acq, ki_acq, step)
+    run.regs[LOOP_GAIN] = 9 << 16 | 16 << 24
+    await run.start()
+
+    def errors():
+        return [rng.randrange(-600, 601) for _ in range(NUM_PAIRS)]
+
+    # Before START windows into the echo state
+    for _ in range(30):
+        seen = await run.step(err=errors(), freq=0, enable=0)
+    assert (seen["integ"], seen["u"], seen["gear"]) == (0, 0, 0), seen
+
+    # Acquisition, the gear moving every STEP qualified windows
+    qualified = 0
+    for window in range(200):
+        qualify = int(rng.random() < 0.8)
+        seen = await run.step(err=errors(), freq=1, enable=0, qualify=[qualify] * NUM_PAIRS)
+        assert seen["gear"] == min(qualified // step, 7), (window, seen, qualified)
+        qualified += qualify
+    assert seen["gear"] == 7 and seen["integ"] != 0, seen
+    acquired = run.model.acquiring_windows
+    assert acquired == qualified, (acquired, qualified)
+
+    # Later states: enabled and held above the release level, then released
+    for _ in range(20):
+        await run.step(err=errors(), freq=0, enable=1, state=SEQ_FFE)
+    for _ in range(30):
+        await run.step(err=errors(), freq=0, enable=1, mse=[100] * NUM_PAIRS)
+    assert run.model.released
+
+    # A retrain into the echo state: the bit is set again but the loop has released
+    seen = await run.step(err=errors(), freq=1, enable=0, state=SEQ_ECHO, mse=[1 << 20] * 4)
+    integ, phase = seen["integ"], seen["u"]
+    for _ in range(100):
+        seen = await run.step(err=errors(), freq=1, enable=0)
+        assert seen["integ"] == integ, seen
+    assert run.model.acquiring_windows == acquired
+
+
+@cocotb.test()
+async def acquisition_not_in_master_role(dut):
+    """The window bit does nothing in the master role: with the loop disabled
+    the phase, the integrator, the follower and the gear stay at 0."""
+    rng = random.Random(23)
+    run = acquisition_run(dut)
+    run.regs[CTRL] = 2 << 4 | 1 << 2
+    run.regs[TED_GEAR] = gear_word(2, 6, 4)
+    await run.start()
+    for _ in range(150):
+        seen = await run.step(err=[rng.randrange(-4000, 4001) for _ in range(NUM_PAIRS)], freq=1,
+                              enable=0)
+        assert (seen["integ"], seen["u"], seen["pos"], seen["gear"]) == (0, 0, 0, 0), seen
+    assert run.model.acquiring_windows == 0
+
+
+@cocotb.test()
+async def acquisition_with_search(dut):
+    """With LOOP_START.TED at the echo state the loop is enabled and held while
+    it acquires, so a half-symbol search step can fall in a running window and
+    flips the updated phase."""
+    rng = random.Random(24)
+    run = acquisition_run(dut)
+    run.regs[TED_GEAR] = gear_word(4, 8, 8)
+    run.regs[TED_HOLD] = ACQ_HOLD_LEVEL | 3 << 16
+    await run.start()
+    for _ in range(120):
+        await run.step(err=[rng.randrange(-300, 301) for _ in range(NUM_PAIRS)], freq=1,
+                       enable=1, qualify=[int(rng.random() < 0.9)] * NUM_PAIRS)
+    assert run.model.hold_steps >= 20 and run.model.acquiring_windows >= 80, \
+        (run.model.hold_steps, run.model.acquiring_windows)

@@ -49,6 +49,7 @@ FIELD_MACROS = {
     "DIAG_DISTANCE": ["LOR_DIAG_DISTANCE_VALUE_MASK"],
     "ALIGN": [f"LOR_ALIGN_PAIR_MASK({p})" for p in range(NUM_PAIRS)],
     "TED_GEAR": [f"LOR_TED_GEAR_{f}_MASK" for f in ("KP_ACQ", "KI_ACQ", "STEP")],
+    "TED_FREQ": ["LOR_TED_FREQ_START_MASK"],
     "ALIGN_CTRL": [f"LOR_ALIGN_CTRL_{f}_MASK" for f in ("ENABLE", "DWELL", "MINUS", "LEVEL",
                                                         "PLUS", "SETTLE")],
 }

@@ -32,8 +32,8 @@ def slicer_word(outs):
     return word
 
 
-def loop_word(agc=0, gain=0, blw=0, ted=0, mse=0, hold=0):
-    return pack([(1, agc), (1, gain), (1, blw), (1, ted), (1, mse), (1, hold)])
+def loop_word(agc=0, gain=0, blw=0, ted=0, mse=0, hold=0, freq=0):
+    return pack([(1, agc), (1, gain), (1, blw), (1, ted), (1, mse), (1, hold), (1, freq)])
 
 
 class WindowBench:
