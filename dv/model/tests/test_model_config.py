@@ -26,7 +26,7 @@ RESETS = documented_resets()
 
 
 def test_register_map_is_complete():
-    assert len(RESETS) == 60
+    assert len(RESETS) == 61
     for addr in range(0, 0x8000, 4):
         assert Config.is_mapped(addr) == (addr in RESETS), hex(addr)
 
