@@ -469,9 +469,9 @@ its value while ``PSEL`` is low.
      - TED_FREQ
      - RW
      - 0x2000
-     - [15:0] START (windows into the echo state after which the slave-role
-       loop acquires the frequency until its release, 0 turns the
-       acquisition off)
+     - [15:0] START (the slave-role loop acquires the frequency from START
+       windows into the echo state until the state ends or the loop is
+       released, 0 turns the acquisition off)
    * - 0x8000 to 0xFFFC
      - coefficient window
      - RW
