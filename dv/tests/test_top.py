@@ -108,6 +108,13 @@ def test_master(case):
     run_top("top_master", "lor_reduced.f", "top_reduced", testcase=case)
 
 
+# Frequency acquisition in the shortened echo state, and the same registers in the
+# master role, where nothing may move before the FFE state
+@pytest.mark.parametrize("case", ["slave_acquisition", "master_acquisition"])
+def test_acquisition(case):
+    run_top("top_slave", "lor_reduced.f", "top_reduced", testcase=case)
+
+
 @pytest.mark.slow
 def test_slave_ppm():
     run_top("top_slave", "lor_reduced.f", "top_reduced", testcase="slave_ppm")
