@@ -2,7 +2,7 @@
 
 import cocotb
 from lortb import ChannelSource, regmap, run_uvm_test
-from top_common import check, program
+from top_common import STATE_NAMES, check, program
 from top_link import DATA, STARTUP, LinkTest
 
 CODES = 1024
@@ -21,6 +21,10 @@ def field(value, low, width):
 
 def gear_register(step):
     return step << 16 | KI_ACQ << 8 | KP_ACQ
+
+
+def scaled_to_echo(windows):
+    return round(windows * STARTUP["DURATION_ECHO"] / regmap.BY_NAME["DURATION_ECHO"].reset)
 
 
 class SlaveAcquisition(LinkTest):
@@ -164,42 +168,64 @@ class MasterAcquisition(SlaveAcquisition):
 
 
 class SlavePpm(LinkTest):
-    """The partner runs 100 ppm fast on the short channel. The loop runs from the FFE
-    phase, and its frequency term keeps the code moving through two wraps in data."""
+    """The partner runs 100 ppm fast on the short channel. The loop acquires the
+    frequency in the echo state, and its frequency term keeps the code moving through
+    two wraps in data."""
 
     length = 1
     seed = 1
     options = {"ppm": 100.0}
     wraps = 2
     limit = 40_000
+    # Acquisition start and gear step shortened with the echo state
+    start = scaled_to_echo(regmap.BY_NAME["TED_FREQ"].reset)
+    step = scaled_to_echo(field(regmap.BY_NAME["TED_GEAR"].reset, 16, 16))
 
     async def body(self):
         env = self.env
-        codes = {}
         states = {}
+        entries = []
+        unwrapped = {}
+        samples = []
+        self.results["state entries (window, state)"] = entries
+        self.results["code every 2,000 windows"] = samples
 
+        # The code taken the short way round, as the AFE takes it
         def hook(run, window, out):
-            codes[window] = int(out.phase_code)
+            code = int(out.phase_code)
+            if window - 1 in unwrapped:
+                step = (code - hook.code + CODES // 2) % CODES - CODES // 2
+                unwrapped[window] = unwrapped[window - 1] + step
+            else:
+                unwrapped[window] = code
+            if not entries or entries[-1][1] != STATE_NAMES[out.seq_state]:
+                entries.append((window, STATE_NAMES[out.seq_state]))
+            hook.code = code
             states[window] = out.seq_state
+            if window % 2000 == 0:
+                samples.append(code)
 
         env.scoreboard.window_hooks.append(hook)
-        # With the hold the loop would wait for a reference pair that the drift keeps
-        # from training, so it runs from the start of the FFE phase
-        data = await self.bring_up(env, {"TED_HOLD": 0})
+        self.results["TED_FREQ, TED_GEAR"] = (self.start, hex(gear_register(self.step)))
+        data = await self.bring_up(env, {"TED_FREQ": self.start,
+                                         "TED_GEAR": gear_register(self.step)})
 
+        # A wrap counts when the code taken the short way round passes one more
+        # multiple of 1024 than before, so a code that jitters across 0 counts once
         wraps = []
+        base = unwrapped[data] // CODES
         last = data
         while len(wraps) < self.wraps:
             check(env.run.model.window < self.limit, f"{len(wraps)} code wraps in data mode by "
-                  f"window {env.run.model.window}")
+                  f"window {env.run.model.window}, wraps in windows {wraps}")
             await self.run_until(env, env.run.model.window + 200)
             for window in range(last + 1, env.run.model.window):
-                if states.get(window) == DATA and states.get(window - 1) == DATA and \
-                        abs(codes[window] - codes[window - 1]) > CODES // 2:
+                if abs(unwrapped[window] // CODES - base) > len(wraps):
                     wraps.append(window)
             last = env.run.model.window - 1
         self.results["wraps in windows"] = wraps
         self.results["PHASE at the end"] = hex((await env.read("PHASE")).data)
+        self.results["STATUS at the end"] = hex((await env.read("STATUS")).data)
         check(all(state == DATA for window, state in states.items() if window > data),
               "the link left data mode")
 
