@@ -954,7 +954,16 @@ reset values (``KP_ACQ`` 2, ``KI_ACQ`` 6, ``STEP`` 8,192 and ``START``
 and 10 after two steps, still inside the 60,000-window echo state. By the
 end of the echo state the integrator holds the offset to within a few ppm
 at 1, 30 and 100 m, so the phase moves less than 0.05 UI against the
-partner while the reference pair's FFE trains under the hold. The gears
+partner while the reference pair's FFE trains under the hold. The acquisition needs the echo canceller to have taken out most of the echo
+first, because the echo residue is not time-reversible and gives the
+detector a mean of its own, and it needs about ``2 STEP`` windows more to
+reach the last gear and settle there. So ``START + 2 STEP`` must leave a
+margin before the echo state ends, and a start-up with a shorter echo state
+scales both (the link checks with a 20,000-window echo state use 2,048 and
+4,096). On the reduced 1 m channel of seed 1 with the partner on our
+frequency, a start at 8,192 in a 20,000-window echo state left ``I`` at
+-34 ppm and the start-up restarted, while a start at 2,048 held the link.
+The gears
 are done before the release, which matters on the 100 m channel: a wide gear
 that is still running while the FFE converges turns the training
 detector's bias into a frequency (about -200 ppm with the partner on our
