@@ -528,8 +528,12 @@ written rules through window by window afterwards and found R5-1 to R5-10.
        of every state, and a hold stops only the detector's updates.
      - Model tests ``test_flywheel_turns_the_phase_in_quiet_and_refresh`` and
        ``test_flywheel_turns_through_an_echo_state_retrain``, timing unit test
-       ``slave_flywheel_in_every_state``, the +100 ppm target runs of
-       ``dv/targets/README.rst``
+       ``slave_flywheel_in_every_state``, and on the bit-exact model at 100 m
+       and +100 ppm a 50,000-window quiet (the phase moved -0.0015 UI, link
+       held) and a retrain from the echo state with the register durations
+       (link regained), both in ``jitter.py --events``. With a 2 % echo
+       drift over the quiet the link is lost, which the flywheel does not
+       cause (README, known issues)
    * - R4-4
      - A pair at a programmed depth of 0 whose better alignment is one
        symbol older needs a depth of -1, and one at 12 needs 13.

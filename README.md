@@ -173,7 +173,7 @@ taken on the channel before it.
 | Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values on the extended channel: data state at window 328,195, symbol errors 0.18 / 0 / 0 / 0.50 %, slicer SNR 28.96 / 32.14 / 33.74 / 28.13 dB (0.18 / 0 / 0 / 0.65 % and 28.90 / 32.17 / 33.56 / 28.08 dB on the channel before). With the previous reset values (acquisition gears on, alignment check on) every pair was lost (79 to 84 %) | `startup_100m.py` |
 | Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with the frequency acquisition and the reset values, seed 1: 1 m PASS at +100, -100 and 0 ppm, 100 m PASS at +100, -100 and 0 ppm (at most 0.90 % symbol errors), 30 m FAIL at every offset (+100 ppm: 93 % symbol errors on pair 3, -100 and 0 ppm: no data state, the export check restarts). 100 m seed 2: PASS at both offsets. 100 m seed 3: PASS at +100 ppm (3.7 % at the end, pair 2 at 26.2 dB), FAIL at -100 ppm (5.8 %, pair 2 at 25.5 dB), while the same channel at 0 ppm reaches no data state on this design and on the one before. 30 m seed 2 PASS at both offsets, seed 3 PASS at +100 ppm and FAIL at -100 ppm (pair 3). The double-precision model passes 1 and 100 m at both offsets | `jitter.py --lengths 1,30,100 --ppm 100,-100,0`, `jitter.py --seeds 2,3`, `jitter.py --kind float --lengths 1,100` |
 | Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | PASS: 0.00087 UI rms with a trend of -100.00 ppm at +100 ppm, 0.00098 UI rms and +100.01 ppm at -100 ppm (seed 1). Seeds 2 and 3: 0.00080 to 0.00091 UI rms, trends within 0.01 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
-| Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows: PASS on the previous landing (the phase moved 0.004 UI, 0.88 % errors after refresh). Retrain with the full phase durations: PASS (at most 0.05 % errors, but the retrain takes 320,000 windows). Retrain with the shortened phases of the script: FAIL (91.7 %), located: the residual-mode echo state pulls the echo canceller back to the far-end level. Not re-run with this landing's reset values | `jitter.py --ppm 100 --events` |
+| Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows with the partner silent: PASS with our echo unchanged and with it drifting 1 % over the quiet (the phase moved -0.0015 UI against the partner, then at most 0.05 % symbol errors). With a 2 % echo drift, the script's default, the link is lost (93 %), on this design and on the one before. Retrain with the register durations: PASS (320,002 windows, the phase moved +0.0023 UI over the echo state, then 1.05 % symbol errors). Retrain with the shortened phases of the script: FAIL, no data state within its budget | `jitter.py --ppm 100 --events --quiet-echo-gain 1.0` (and `1.01`, and the default 1.02), `jitter.py --ppm 100 --events --quiet 0 --retrain reset` |
 | Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with `ALIGN_CTRL.ENABLE` set (off at reset): 1 m FAIL, pairs 1 to 3 move and hold data mode with no errors but reach 46.68 / 41.81 / 41.76 / 42.41 dB against needs of 45.7 / 45.4 / 45.5 / 35.9 dB. 30 m FAIL by 0.1 dB on pair 3 (40.88 against 41.0, no move). 100 m PASS (no move). Seed 1 and the bit-exact model only. At the reset value the half-symbol pairs do not move and lose the partner at 1 m | `snr.py --half-skew --against-bound --models fixed` |
 | Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
 | Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
@@ -187,37 +187,38 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 142,151 um2 (0.1422 mm2), per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +29.6 ps (slot counter of `lor_afe_if` into the echo canceller trees), per unit below. `lor_rxfront` +550.8 ps here, against -22.1 ps in unit synthesis (`syn/unit_synth.sh`, unplaced, its `resid_q` flop driving the gain's Booth digit unbuffered) | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 142,041 um2 (0.1420 mm2) on the RTL this landing started from, per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +50.0 ps (slot counter of `lor_afe_if` into the echo canceller trees) on the same RTL, per unit below | `make synth` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on this landing's RTL before the 19-window AGC state after a
-restart, which adds one flag register and a 20-bit compare to `lor_seq`. It
-took 1 h 20 min (1,072,479 cells) on the shared machine. The flow flattens
-`lor_align`, whose cells count under the glue of `lor_top`.
+run below is on the RTL this landing started from, before the slave-role
+frequency acquisition, which adds a detector row, two error registers per
+pair and a compare to `lor_ted`, `lor_seq` and `lor_csr`. It took about
+71 minutes on the shared machine. The flow flattens `lor_align`, whose cells
+count under the glue of `lor_top`.
 
 | Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
 | --- | --- | --- | --- |
-| lor_ec | 42,406 | 7,906 | +29.6 |
-| lor_lms | 36,820 | 8,618 | +280.5 |
-| lor_next | 29,847 | 6,411 | +173.7 |
-| lor_slicer | 10,158 | 2,375 | +243.4 |
-| lor_afe_if | 8,808 | 4,439 | +243.5 |
-| lor_ffe | 6,125 | 1,495 | +494.3 |
-| lor_rxfront | 3,360 | 730 | +550.8 |
-| lor_mon | 2,084 | 560 | +329.3 |
-| lor_csr | 1,100 | 577 | +770.7 |
+| lor_ec | 42,406 | 7,906 | +50.0 |
+| lor_lms | 36,622 | 8,618 | +301.0 |
+| lor_next | 29,858 | 6,411 | +214.6 |
+| lor_slicer | 10,169 | 2,375 | +345.7 |
+| lor_afe_if | 8,808 | 4,439 | +271.5 |
+| lor_ffe | 6,125 | 1,495 | +514.9 |
+| lor_rxfront | 3,425 | 730 | +518.0 |
+| lor_mon | 2,084 | 560 | +349.9 |
+| lor_csr | 1,094 | 577 | +758.3 |
 | lor_ted | 862 | 212 | +516.2 |
-| lor_seq | 364 | 52 | +408.0 |
-| lor_align and glue of lor_top | 218 | 54 | +470.1 (lor_align), +119.8 (top-level ports) |
-| Total | 142,151 (0.1422 mm2) | 33,427 | +29.6 |
+| lor_seq | 371 | 52 | +436.1 |
+| lor_align and glue of lor_top | 218 | 54 | +473.8 (lor_align), +169.7 (top-level ports) |
+| Total | 142,041 (0.1420 mm2) | 33,427 | +50.0 |
 
 The worst paths start at the slot counter of `lor_afe_if` (`slot_q[0]` and
 `slot_q[1]`) and end in the last carry-save level of the echo canceller trees,
-+29.6 to +55.3 ps over the twenty worst. That is little margin for placement,
++50.0 to +76.4 ps over the twenty worst. That is little margin for placement,
 and no placed run of `lor_ec` has been made.
 
 ### Layout
@@ -279,6 +280,8 @@ restart counter and missed six whose X never reaches an output.
 | --- | --- |
 | The slave role loses the 30 m link of channel seed 1 at every partner offset | Pairs 1 to 3 of that channel sit 0.43, 0.43 and 0.37 UI behind the reference pair, which is nearly the half-symbol case of R3-2. The acquisition holds the phase at its own zero, about 0.2 UI early of the training detector's at 30 m, while their FFEs start, and after the release the phase moves on to the training point. The pairs then settle on neither symbol alignment (+100 ppm: pair 3 at 24.1 dB with 93 % symbol errors, -100 and 0 ppm: the export check restarts the start-up). The design before the acquisition passed this channel at 0 ppm because its phase happened to start elsewhere, and lost it at -100 ppm. On a scratch copy of the model, a prefilter of 1 - z^-1/4 held 30 m at 0 and -100 ppm but lost +100 ppm at 30 m and at 100 m, so it is not in. Seeds 2 and 3 at 30 m hold at +100 ppm, and seed 2 at -100 ppm. The per-pair alignment is the fix the architecture names |
 | Pair 2 of the 100 m channel of seed 3 reaches only 25 to 26 dB | In the slave role it holds at +100 ppm (3.7 % symbol errors at the end) and misses at -100 ppm (5.8 %, over the 5 % scoring limit). With the partner on our frequency the same channel reaches no data state within 400,000 windows, with this landing's design and with the one before it (`jitter.py --lengths 30,100 --seeds 3 --ppm 0` on both), and 30 m of seed 3 misses too (up to 37 % after the switch). Not located |
+| A quiet in which our echo drifts by 2 % loses the 100 m link | After refresh the drifted echo leaves residue about 30 dB under the far-end signal (2 % of an echo 4.1 dB above it at 100 m), the decision-directed cancellers and gain loop do not pull back from the errors, and the gain runs away (`jitter.py --ppm 100 --events`, 93 % symbol errors at +100 and -100 ppm, this design and the one before). With 1 % or no drift the quiet holds the link. The previous records of a 2 % quiet holding were taken on the channel before its echo grew to 1,024 taps, and the cause of the difference is not located |
+| The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. A detector whose mean does not depend on the echo residue would remove this |
 | The alignment check is off at reset | On the 100 m channel of seed 1 at 0 ppm it moved pair 3, which needs no move, and lost it (previous design). With the frequency acquisition, setting `ALIGN_CTRL.ENABLE` did not change the 30 m seed 1 result at +100 ppm and gave no data state at -100 and 0 ppm (`jitter.py --lengths 30 --writes 0x110=0x1014A681`). No rule yet tells a 100 m pair from one half a symbol off |
 | Pairs half a symbol behind the reference pair lose the partner at 1 m with the reset values, and miss the SNR criterion with the check enabled | With `ALIGN_CTRL.ENABLE` set, pairs 1 to 3 move at 1 m and hold data mode, but pairs 1 and 2 reach 41.8 dB against 45.4 and 45.5 dB. Their DFE-state error is 11 to 13 dB above pair 0's, not located, and deciding right after the reference loop settles gains only 0.2 dB. At 30 m pair 3 misses by 0.1 dB with no move, and 100 m passes. Seed 1 and the bit-exact model only |
 | `test_link_after_full_startup[pair_skew_link]` fails and is marked expected to fail, and `test_align_depths` (slow) has not passed | In `pair_skew_link` the half-symbol pairs do not move in a 20,000-window FFE phase and follow the partner on 43, 44 and 40 % of the decisions. `test_align_depths` matched the model on every output in two runs, with pairs at `SKEW` 0 and 12 moving by -1 and following the partner, but its lane check used the depths written at the start, while the channel's deskew ends at 13 / 0 / 12 / 13. The check against the final deskew has not been run. No test in `make test` moves a pair at the top level |
