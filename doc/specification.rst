@@ -790,7 +790,9 @@ so after the first error the sign of ``x`` no longer follows the partner, the
 detector sees only its ``TARGET`` term and the loop walks away from the frozen
 precoder.
 The loop runs while enabled (the sequencer state has reached
-``LOOP_START.TED``), released (below) and ``Q_r[T]`` is set:
+``LOOP_START.TED``), released (below) and ``Q_r[T]`` is set, and in the
+slave role also in an acquisition window with ``Q_r[T]`` set (see
+:ref:`slave-loop`):
 
 * ``I[T+1] = sat(I[T] + rs(ted, KI), 32)``
 * ``phi[T+1] = (phi[T] + rs(ted, KP) + rs(I[T], 8)) mod 2^28``
@@ -826,8 +828,8 @@ the release bit is
 ``rel[T+1] = rel[T] or (enabled[T] and MSE_r[T] < 2^L)``
 
 where ``enabled`` is the state condition above and ``MSE_r`` the MSE status
-held in window ``T``. The loop runs in window ``T`` only when ``L`` is 0 or
-``rel[T]`` is set. Once released it stays released, through data mode and a
+held in window ``T``. Outside an acquisition window the loop runs in window
+``T`` only when ``L`` is 0 or ``rel[T]`` is set. Once released it stays released, through data mode and a
 retrain, until the next start-up restart.
 
 A reference pair whose phase puts a large part of the cursor into the pinned
@@ -876,8 +878,9 @@ Frequency acquisition
   echo does not move when the code moves, and once the echo canceller has
   taken out most of the echo the residual on the reference pair is the
   partner's signal through a still FFE (main tap only), plus NEXT and echo
-  residue that are uncorrelated with the partner's symbols. So we run the
-  loop in the echo state on the residual. With ``S = TED_FREQ.START``, the
+  residue. Those are uncorrelated with the partner's symbols, but they are
+  not time-reversible, so they give the detector below a small mean of its
+  own. So we run the loop in the echo state on the residual. With ``S = TED_FREQ.START``, the
   window ``T`` is an *acquisition window* when the role is slave, ``S`` is
   nonzero, the state held in ``T`` is echo, that state has been held for at
   least ``S`` windows before ``T`` (the state counter of the Sequencer section
@@ -888,10 +891,17 @@ Frequency acquisition
 
   where ``n = T - 9``, ``e_r`` are the reference pair's errors (in residual
   mode the residual itself) and ``sg`` is as for the training detector.
-  The loop runs in an acquisition window when ``Q_r[T]`` is set, with the
-  gains of the current gear, and its update counts towards the next gear
-  shift exactly as a released window does. The hold's release and search
-  rules are unchanged and act only from ``LOOP_START.TED`` on.
+  The unit keeps the last two errors of every pair, so after a change of
+  ``CTRL.REF_PAIR`` the first value already uses the new pair's own
+  history. The loop runs in an acquisition window when ``Q_r[T]`` is set,
+  with the gains of the current gear, and its update counts towards the next
+  gear shift exactly as a released window does. The hold's release and
+  search rules are unchanged and act only from ``LOOP_START.TED`` on. With
+  ``LOOP_START.TED`` at the echo state a search step can fall in an
+  acquisition window, and it then flips bit 23 of
+  ``phi[T] + rs(ted, KP) + rs(I[T], 8)``. Acquisition ends at the release
+  bit alone, so with ``TED_HOLD.LEVEL`` 0 ``STATUS.FREQ_LOCKED`` can be set
+  while acquisition windows still run.
 
   This is the symmetric Mueller-Muller detector with sign decisions. Its
   mean over the partner's symbols is periodic in the sampling phase with one
@@ -899,10 +909,12 @@ Frequency acquisition
   prefilter ``1 - z^-1 / 2`` lifts the band edge that carries the timing
   content. On the echo-state residual of channel seed 1 the detector's
   peak mean against its standard deviation is 0.29 at 100 m with the
-  prefilter and 0.07 without it, with a mean across the symbol under a tenth
-  of the peak, so the loop has a clean zero at every length. The
-  acquisition loop's zero is up to 0.4 UI early of the training detector's
-  (1 m), and the loop moves there after the release.
+  prefilter and 0.07 without it, and its mean across the symbol is 0.02 of
+  the peak at 100 m, 0.51 at 30 m and 0.78 at 1 m, so the mean has a zero at
+  every length but with little room at 1 m. The acquisition loop's zero is
+  not the training detector's. It lay 0.38, 0.19 and 0 UI early of it at
+  1, 30 and 100 m in phase traces of seed 1, and the loop moves there after
+  the release.
 
 Flywheel
   In every window ``T`` in which the loop does not run, in every state and
@@ -949,25 +961,27 @@ integral gain, so the damping stays the same and the loop bandwidth halves.
 Once ``KP`` has reached ``TED_KP`` only the integral gain narrows. At the
 reset values (``KP_ACQ`` 2, ``KI_ACQ`` 6, ``STEP`` 8,192 and ``START``
 8,192) the loop starts 8,192 windows into the echo state at ``KP = 2`` and
-``KI = 6``, where the integrator takes up a 100 ppm offset within about
-10,000 windows to within 10 to 20 ppm, and reaches the tracking gains 3
-and 10 after two steps, still inside the 60,000-window echo state. By the
-end of the echo state the integrator holds the offset to within a few ppm
-at 1, 30 and 100 m, so the phase moves less than 0.05 UI against the
-partner while the reference pair's FFE trains under the hold. The acquisition needs the echo canceller to have taken out most of the echo
-first, because the echo residue is not time-reversible and gives the
-detector a mean of its own, and it needs about ``2 STEP`` windows more to
-reach the last gear and settle there. So ``START + 2 STEP`` must leave a
+``KI = 6`` and reaches the tracking gains 3 and 10 after two steps, still
+inside the 60,000-window echo state. In phase traces of the 30 m channel of
+seed 1 the integrator ended the echo state at -2.1 ppm with the partner on
+our frequency and at +96 to +97 ppm against a partner at -100 ppm, where the
+phase then moved 0.16 UI against the partner in the 20,000 windows around
+the start of the FFE state, while the reference pair's FFE trained under the
+hold.
+
+The acquisition needs the echo canceller to have taken out most of the echo
+first, because of the residue's own mean, and about ``2 STEP`` windows more
+to reach the last gear and settle there. So ``START + 2 STEP`` must leave a
 margin before the echo state ends, and a start-up with a shorter echo state
 scales both (the link checks with a 20,000-window echo state use 2,048 and
 4,096). On the reduced 1 m channel of seed 1 with the partner on our
 frequency, a start at 8,192 in a 20,000-window echo state left ``I`` at
--34 ppm and the start-up restarted, while a start at 2,048 held the link.
-The gears
-are done before the release, which matters on the 100 m channel: a wide gear
-that is still running while the FFE converges turns the training
-detector's bias into a frequency (about -200 ppm with the partner on our
-frequency, ``startup_100m.py``, seed 1).
+-34 ppm and the export check restarted the start-up, while a start at 2,048
+held the link. The gears are then done before the release, which matters on
+the 100 m channel: a wide gear that is still running while the FFE
+converges turns the training detector's bias into a frequency (about
+-200 ppm with the partner on our frequency, ``startup_100m.py``, seed 1).
+For the same reason ``START = 0`` needs ``TED_GEAR.STEP = 0`` as well.
 
 At the tracking gains the integrator's time constant is about ``2^15``
 windows and the proportional path sets the jitter. The integrator must

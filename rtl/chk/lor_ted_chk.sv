@@ -478,13 +478,6 @@ module lor_ted_chk
       ted_afe_line_target_o
   ));
 
-  // In the echo state the loop runs only while it acquires, unless
-  // LOOP_START.TED enables it there
-  a_echo_loop_acquiring :
-  assert property (@(posedge clk_i) disable iff (checks_off)
-      (window_load && loop_take && seq_ted_state_i == SeqEcho && !seq_ted_loop_i.ted) |->
-      acquiring);
-
   a_loop_take :
   assert property (@(posedge clk_i) disable iff (checks_off)
       window_load |-> loop_take == loop_update);

@@ -415,12 +415,14 @@ class FloatModel:
             sign = 1.0 if self.x[n][r] >= 0 else -1.0
             ted = cfg.ted_target * TED_TARGET_SCALE - sign * self.e[n - 1][r] * TED_ERROR_SCALE
         held = cfg.ted_hold_level != 0 and not self.ted_released
-        kp, ki = gear_gains(cfg, self.gear)
+        # The master role never shifts gears
+        slave = not cfg.role_master
+        kp, ki = gear_gains(cfg, self.gear) if slave else (cfg.ted_kp, cfg.ted_ki)
         integ = self.integ
         if (loop_on and not held or acquiring) and q[r]:
             self.integ = integ + ted * 2.0 ** -ki
             self.phi = (self.phi + ted * 2.0 ** -kp + integ / 256.0) % 2.0 ** 28
-            if cfg.ted_gear_step and not last_gear(cfg, self.gear):
+            if slave and cfg.ted_gear_step and not last_gear(cfg, self.gear):
                 self.gear_count += 1
                 if self.gear_count >= cfg.ted_gear_step:
                     self.gear += 1
