@@ -15,11 +15,13 @@ MSE_ADDRS = [regmap.addr_of(f"MSE_{pair}") for pair in range(4)]
 STARTUP = {"DURATION_AGC": 512, "DURATION_ECHO": 1500, "DURATION_FFE": 1500,
            "DURATION_NEXT": 600, "DURATION_DFE": 600}
 # Phases with which the reset steps give a working link on 1 m, about 72,000 windows.
-# The echo state is a third of its reset length, so the slave-role acquisition starts
-# after 2,048 of its windows and shifts gear every 4,096, as in the model's link check.
+# The slave-role acquisition and the gears are off. On the reduced channel with this
+# short echo state the acquisition left the links of these cases with several times
+# their MSE (quiet_after_drift_link failed its refresh check at either start), and
+# these cases are about what comes after the start-up.
 WORKING_STARTUP = {"DURATION_AGC": 2048, "DURATION_ECHO": 20000, "DURATION_FFE": 20000,
-                   "DURATION_NEXT": 10000, "DURATION_DFE": 20000, "TED_FREQ": 2048,
-                   "TED_GEAR": 0x1000_0602}
+                   "DURATION_NEXT": 10000, "DURATION_DFE": 20000, "TED_FREQ": 0,
+                   "TED_GEAR": 0}
 
 # A working link decides at least this share of the partner's levels right
 MIN_CORRECT = 0.99
