@@ -16,9 +16,9 @@ STARTUP = {"DURATION_AGC": 512, "DURATION_ECHO": 1500, "DURATION_FFE": 1500,
            "DURATION_NEXT": 600, "DURATION_DFE": 600}
 # Phases with which the reset steps give a working link on 1 m, about 72,000 windows.
 # The slave-role acquisition and the gears are off. On the reduced channel with this
-# short echo state the acquisition left the links of these cases with several times
-# their MSE (quiet_after_drift_link failed its refresh check at either start), and
-# these cases are about what comes after the start-up.
+# short echo state the acquisition failed quiet_after_drift_link's refresh check at
+# either start and kept modulo_wrap_link from data, and these cases are about what
+# comes after the start-up.
 WORKING_STARTUP = {"DURATION_AGC": 2048, "DURATION_ECHO": 20000, "DURATION_FFE": 20000,
                    "DURATION_NEXT": 10000, "DURATION_DFE": 20000, "TED_FREQ": 0,
                    "TED_GEAR": 0}

@@ -281,7 +281,7 @@ restart counter and missed six whose X never reaches an output.
 | The slave role loses the 30 m link of channel seed 1 at every partner offset | Pairs 1 to 3 of that channel sit 0.43, 0.43 and 0.37 UI behind the reference pair, which is nearly the half-symbol case of R3-2. The acquisition holds the phase at its own zero, about 0.2 UI early of the training detector's at 30 m, while their FFEs start, and after the release the phase moves on to the training point. The pairs then settle on neither symbol alignment (+100 ppm: pair 3 at 24.1 dB with 93 % symbol errors, -100 and 0 ppm: the export check restarts the start-up). The design before the acquisition passed this channel at 0 ppm because its phase happened to start elsewhere, and lost it at -100 ppm. On a scratch copy of the model, a prefilter of 1 - z^-1/4 held 30 m at 0 and -100 ppm but lost +100 ppm at 30 m and at 100 m, so it is not in. Seeds 2 and 3 at 30 m hold at +100 ppm, and seed 2 at -100 ppm. The per-pair alignment is the fix the architecture names |
 | Pair 2 of the 100 m channel of seed 3 reaches only 25 to 26 dB | In the slave role it holds at +100 ppm (3.7 % symbol errors at the end) and misses at -100 ppm (5.8 %, over the 5 % scoring limit). With the partner on our frequency the same channel reaches no data state within 400,000 windows, with this landing's design and with the one before it (`jitter.py --lengths 30,100 --seeds 3 --ppm 0` on both), and 30 m of seed 3 misses too (up to 37 % after the switch). Not located |
 | A quiet in which our echo drifts by 2 % loses the 100 m link | After refresh the drifted echo leaves residue about 30 dB under the far-end signal (2 % of an echo 4.1 dB above it at 100 m), the decision-directed cancellers and gain loop do not pull back from the errors, and the gain runs away (`jitter.py --ppm 100 --events`, 93 % symbol errors at +100 and -100 ppm, this design and the one before). With 1 % or no drift the quiet holds the link. The previous records of a 2 % quiet holding were taken on the channel before its echo grew to 1,024 taps, and the cause of the difference is not located |
-| The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` ended its start-up with pair 0's MSE at 851 against about 90 on the design before, and failed its refresh check, with `TED_FREQ` 2,048 as with 8,192. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
+| The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | The alignment check is off at reset | On the 100 m channel of seed 1 at 0 ppm it moved pair 3, which needs no move, and lost it (previous design). With the frequency acquisition, setting `ALIGN_CTRL.ENABLE` did not change the 30 m seed 1 result at +100 ppm and gave no data state at -100 and 0 ppm (`jitter.py --lengths 30 --writes 0x110=0x1014A681`). No rule yet tells a 100 m pair from one half a symbol off |
 | Pairs half a symbol behind the reference pair lose the partner at 1 m with the reset values, and miss the SNR criterion with the check enabled | With `ALIGN_CTRL.ENABLE` set, pairs 1 to 3 move at 1 m and hold data mode, but pairs 1 and 2 reach 41.8 dB against 45.4 and 45.5 dB. Their DFE-state error is 11 to 13 dB above pair 0's, not located, and deciding right after the reference loop settles gains only 0.2 dB. At 30 m pair 3 misses by 0.1 dB with no move, and 100 m passes. Seed 1 and the bit-exact model only |
 | `test_link_after_full_startup[pair_skew_link]` fails and is marked expected to fail, and `test_align_depths` (slow) has not passed | In `pair_skew_link` the half-symbol pairs do not move in a 20,000-window FFE phase and follow the partner on 43, 44 and 40 % of the decisions. `test_align_depths` matched the model on every output in two runs, with pairs at `SKEW` 0 and 12 moving by -1 and following the partner, but its lane check used the depths written at the start, while the channel's deskew ends at 13 / 0 / 12 / 13. The check against the final deskew has not been run. No test in `make test` moves a pair at the top level |
