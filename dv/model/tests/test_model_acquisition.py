@@ -341,22 +341,11 @@ def test_loop_update_gears_and_qualify_in_acquisition_windows():
         assert not row["status"] & FREQ_LOCKED, T
 
 
-def test_no_acquisition_with_start_zero():
-    setup = Setup(start=0)
-    adc = stimulus(70, 4)
-    expected = Prediction(setup, adc)
-    seen = Observed(setup, adc)
-    assert not any(expected.column("acquiring"))
-    # Through the window after the echo state, before the search can step
-    window = slice(0, expected.ffe_first + 1)
-    for name in ("integ", "phi", "gear"):
-        assert set(seen.column(name)[window]) == {0}, name
-    compare(expected, seen)
-
-
-def test_no_acquisition_in_the_master_role():
-    setup = Setup(start=3, master=True)
-    adc = stimulus(70, 5)
+@pytest.mark.parametrize("start, master, seed", [(0, False, 4), (3, True, 5)],
+                         ids=["start_zero", "master_role"])
+def test_no_acquisition(start, master, seed):
+    setup = Setup(start=start, master=master)
+    adc = stimulus(70, seed)
     expected = Prediction(setup, adc)
     seen = Observed(setup, adc)
     assert not any(expected.column("acquiring"))

@@ -231,6 +231,16 @@ async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.
     return run
 
 
+def held_inputs(bench, dut, regs, level):
+    """Drive for a step: the registers, and lpi, data start and line block held at level."""
+    def drive():
+        bench.set_cfg(regs)
+        dut.afe_seq_lpi_s0_i.value = level
+        dut.afe_seq_data_start_s0_i.value = level
+        dut.ted_seq_line_block_i.value = level
+    return drive
+
+
 @cocotb.test()
 async def start_up_walk(dut):
     run = await run_walk(dut, seed=1, windows=400, cfg_churn=False)
@@ -250,11 +260,7 @@ async def stays_idle_without_start(dut):
     bench = WindowBench(dut)
     regs = default_regs()
 
-    def drive():
-        bench.set_cfg(regs)
-        dut.afe_seq_lpi_s0_i.value = 1
-        dut.afe_seq_data_start_s0_i.value = 1
-        dut.ted_seq_line_block_i.value = 1
+    drive = held_inputs(bench, dut, regs, 1)
 
     await bench.start(drive)
     for window in range(30):
@@ -274,11 +280,7 @@ async def exact_phase_lengths(dut):
         regs[DURATION_ADDRS[state]] = length
     regs[0x0004] = 1
 
-    def drive():
-        bench.set_cfg(regs)
-        dut.afe_seq_lpi_s0_i.value = 0
-        dut.afe_seq_data_start_s0_i.value = 0
-        dut.ted_seq_line_block_i.value = 0
+    drive = held_inputs(bench, dut, regs, 0)
 
     await bench.start(drive)
     states = []
@@ -302,11 +304,7 @@ async def frequency_window(dut):
     regs[THRESH_DATA] = 0
     regs[0x0004] = 1
 
-    def drive():
-        bench.set_cfg(regs)
-        dut.afe_seq_lpi_s0_i.value = 0
-        dut.afe_seq_data_start_s0_i.value = 0
-        dut.ted_seq_line_block_i.value = 0
+    drive = held_inputs(bench, dut, regs, 0)
 
     for start in (7, 1, echo_length - 1, echo_length, 0):
         regs[TED_FREQ] = start
