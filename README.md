@@ -171,7 +171,7 @@ taken on the channel before it.
 | Link budget: SNR the structure can reach at the timing loop's settling phase, worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.1 dB at 1, 30 and 100 m (47.5, 43.5 and 34.7 dB with a half-symbol skew), with the AFE latency of 5 symbols and the spans at the nominal line offset | `dv/targets/bound.py --target 8` |
 | Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met, miss listed after the second attempt. Seed 1 on the models of an earlier landing: 50.67 against 51.80 dB at 1 m (1.13 dB apart), 39.31 against 40.23 dB at 30 m (0.92 dB apart), and at 100 m the bit-exact link was lost (24.05 against 29.78 dB) with the gears of that landing. Best figure at 1 m: 0.52 dB apart in a forked run with four DFE fraction bits and finer canceller tail and NEXT taps, which are not made. `snr.py` has not been run with this landing's reset values. The slave-role runs give the two models side by side at +/-100 ppm only (bit-exact 46.6 to 52.0 dB per pair at 1 m, double precision 47.0 to 55.9 dB) | `snr.py --seeds 1`, `stages.py --length 1`, `jitter.py` |
 | Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values (frequency acquisition and gears on): data state at window 328,195, symbol errors 0.08 / 0 / 0 / 0.10 %, slicer SNR 29.87 / 32.31 / 32.84 / 29.64 dB. With the gears on and no acquisition (an earlier landing's reset values) every pair was lost (79 to 84 %) | `startup_100m.py` |
-| Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with the frequency acquisition and the reset values, seed 1: 1 m PASS at +100, -100 and 0 ppm, 100 m PASS at +100, -100 and 0 ppm (at most 0.90 % symbol errors), 30 m FAIL at every offset (+100 ppm: 93 % symbol errors on pair 3, -100 and 0 ppm: no data state, the export check restarts). 100 m seed 2: PASS at both offsets. 100 m seed 3: PASS at +100 ppm (3.7 % at the end, pair 2 at 26.2 dB), FAIL at -100 ppm (5.8 %, pair 2 at 25.5 dB), while the same channel at 0 ppm reaches no data state on this design and on the one before. 30 m seed 2 PASS at both offsets, seed 3 PASS at +100 ppm and FAIL at -100 ppm (pair 3). The double-precision model passes 1 and 100 m at both offsets | `jitter.py --lengths 1,30,100 --ppm 100,-100,0`, `jitter.py --seeds 2,3`, `jitter.py --kind float --lengths 1,100` |
+| Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with the frequency acquisition and the reset values, seed 1: 1 m PASS at +100, -100 and 0 ppm, 100 m PASS at +100, -100 and 0 ppm (at most 0.90 % symbol errors), 30 m FAIL at every offset (+100 ppm: 93 % symbol errors on pair 3, -100 and 0 ppm: no data state, the export check restarts). 100 m seed 2: PASS at both offsets. 100 m seed 3: PASS at +100 ppm (3.7 % at the end, pair 2 at 26.2 dB), FAIL at -100 ppm (5.8 %, pair 2 at 25.5 dB), while the same channel at 0 ppm reaches no data state on this design and on the one before. 30 m seed 2 PASS at both offsets, seed 3 PASS at +100 ppm and FAIL at -100 ppm (pair 3). 1 m seeds 2 and 3: PASS at both offsets. With the partner on our frequency, 30 and 100 m of seed 2 PASS. The double-precision model passes 1 and 100 m at both offsets | `jitter.py --lengths 1,30,100 --ppm 100,-100,0`, `jitter.py --seeds 2,3`, `jitter.py --kind float --lengths 1,100` (runs in `dv/targets/README.rst`) |
 | Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | PASS: 0.00087 UI rms with a trend of -100.00 ppm at +100 ppm, 0.00098 UI rms and +100.01 ppm at -100 ppm (seed 1). Seeds 2 and 3: 0.00080 to 0.00091 UI rms, trends within 0.01 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
 | Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows with the partner silent: PASS with our echo unchanged and with it drifting 1 % over the quiet (the phase moved -0.0015 UI against the partner, then at most 0.05 % symbol errors). With a 2 % echo drift, the script's default, the link is lost (93 %), on this design and on the one before. Retrain with the register durations: PASS (320,002 windows, the phase moved +0.0023 UI over the echo state, then 1.05 % symbol errors). Retrain with the shortened phases of the script: FAIL, no data state within its budget | `jitter.py --ppm 100 --events --quiet-echo-gain 1.0` (and `1.01`, and the default 1.02), `jitter.py --ppm 100 --events --quiet 0 --retrain reset` |
 | Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with `ALIGN_CTRL.ENABLE` set (off at reset): 1 m FAIL, pairs 1 to 3 move and hold data mode with no errors but reach 46.68 / 41.81 / 41.76 / 42.41 dB against needs of 45.7 / 45.4 / 45.5 / 35.9 dB. 30 m FAIL by 0.1 dB on pair 3 (40.88 against 41.0, no move). 100 m PASS (no move). Seed 1 and the bit-exact model only. At the reset value the half-symbol pairs do not move and lose the partner at 1 m | `snr.py --half-skew --against-bound --models fixed` |
