@@ -1473,3 +1473,157 @@ async def acquisition_with_search(dut):
                        enable=1, qualify=[int(rng.random() < 0.9)] * NUM_PAIRS)
     assert run.model.hold_steps >= 20 and run.model.acquiring_windows >= 80, \
         (run.model.hold_steps, run.model.acquiring_windows)
+
+
+class AcquisitionLoop:
+    """Slave-role loop with the window bit as its only run condition, from the
+    loop equations, the acquisition detector and the gear rules."""
+
+    def __init__(self, kp, ki, gear):
+        self.kp, self.ki = kp, ki
+        self.kp_acq, self.ki_acq, self.step = gear
+        self.history = [[0, 0] for _ in range(NUM_PAIRS)]
+        self.integ = self.phase = self.gear = self.count = 0
+
+    def detector(self, err, ref_pair):
+        before, prev = self.history[ref_pair]
+        return acquisition_detector(err[ref_pair], prev, before)
+
+    def window(self, err, ref_pair, qualify, freq, restart=0):
+        ted = self.detector(err, ref_pair)
+        for pair in range(NUM_PAIRS):
+            self.history[pair] = [self.history[pair][1], err[pair]]
+        if restart:
+            self.integ = self.phase = self.gear = self.count = 0
+            return ted
+        kp = min(self.kp_acq + self.gear, self.kp)
+        ki = min(self.ki_acq + 2 * self.gear, self.ki)
+        if freq and qualify[ref_pair]:
+            integ = min(max(self.integ + rs(ted, ki), -(1 << 31)), (1 << 31) - 1)
+            self.phase = (self.phase + rs(ted, kp) + rs(self.integ, 8)) % (1 << 28)
+            self.integ = integ
+            if not gear_last(self.gear, self.kp_acq, self.ki_acq, self.kp, self.ki, self.step):
+                if self.count + 1 >= self.step:
+                    self.gear, self.count = self.gear + 1, 0
+                else:
+                    self.count += 1
+        else:
+            self.phase = (self.phase + rs(self.integ, 8)) % (1 << 28)
+        return ted
+
+    def expect(self, err, ref_pair, freq):
+        """What the unit shows in this window, read before window()."""
+        expected = dict(integ=self.integ, u=self.phase >> 14, gear=self.gear)
+        if freq:
+            expected["ted"] = self.detector(err, ref_pair)
+        return expected
+
+
+def check_window(seen, expected, window):
+    assert {key: seen[key] for key in expected} == expected, (window, seen, expected)
+
+
+async def check_full_phase(run, loop):
+    phase = await run.bench.step(drive=run.drive, sample=lambda: int(run.dut.phase_q.value))
+    assert phase == loop.phase, (phase, loop.phase)
+
+
+@cocotb.test()
+async def acquisition_after_ref_pair_change(dut):
+    """CTRL.REF_PAIR changes while acquiring. The first detector value after
+    each change pairs the new reference pair's error with its own last two
+    errors, and I, phi and the gear follow the loop equations from there."""
+    rng = random.Random(25)
+    run = acquisition_run(dut, ref_pair=2)
+    gear = (3, 8, 12)
+    run.regs[TED_GEAR] = gear_word(*gear)
+    run.regs[LOOP_GAIN] = 9 << 16 | 16 << 24
+    loop = AcquisitionLoop(9, 16, gear)
+    await run.start()
+
+    # The errors of the other pairs differ, so a single shared history would
+    # give another value in the window of the change
+    changes = distinct = 0
+    ref_pair = 2
+    for window, new_pair in enumerate([2] * 60 + [0] * 45 + [3] * 40 + [1] * 35 + [2] * 30):
+        err = [rng.randrange(-3000, 3001) for _ in range(NUM_PAIRS)]
+        qualify = [int(rng.random() < 0.8) for _ in range(NUM_PAIRS)]
+        if new_pair != ref_pair:
+            changes += 1
+            qualify[new_pair] = 1
+            shared = acquisition_detector(err[new_pair], *reversed(loop.history[ref_pair]))
+            distinct += int(shared != loop.detector(err, new_pair))
+            ref_pair = new_pair
+            run.regs[CTRL] = ref_pair << 4
+        expected = loop.expect(err, ref_pair, freq=1)
+        seen = await run.step(err=err, freq=1, enable=0, qualify=qualify)
+        loop.window(err, ref_pair, qualify, freq=1)
+        check_window(seen, expected, window)
+    assert changes == 4 and distinct == changes, (changes, distinct)
+    assert loop.gear >= 5 and loop.integ != 0, (loop.gear, loop.integ)
+    await check_full_phase(run, loop)
+
+
+@cocotb.test()
+async def acquisition_restart_clears(dut):
+    """A start-up restart halfway through a gear's count clears I, phi, the
+    gear and its counter from the next window on. The phase then stands
+    still until the window bit comes back, and acquisition starts again from
+    zero with a full STEP to the next gear."""
+    rng = random.Random(26)
+    run = acquisition_run(dut)
+    step = 10
+    gear = (2, 6, step)
+    run.regs[TED_GEAR] = gear_word(*gear)
+    run.regs[LOOP_GAIN] = 9 << 16 | 16 << 24
+    loop = AcquisitionLoop(9, 16, gear)
+    await run.start()
+
+    def errors():
+        return [rng.randrange(-2000, 2001) for _ in range(NUM_PAIRS)]
+
+    async def window(freq, state=SEQ_ECHO, restart=0, qualify=None):
+        err = errors()
+        qualify = qualify or [int(rng.random() < 0.8)] * NUM_PAIRS
+        expected = loop.expect(err, 2, freq)
+        seen = await run.step(err=err, freq=freq, enable=0, state=state, qualify=qualify,
+                              restart=restart)
+        loop.window(err, 2, qualify, freq, restart)
+        check_window(seen, expected, run.bench.window)
+        return seen
+
+    # Acquire into gear 3 and stop with the counter partway
+    for _ in range(10):
+        await window(freq=0)
+    for _ in range(50):
+        await window(freq=1)
+    while loop.count == 0:
+        await window(freq=1)
+    assert loop.gear >= 3 and loop.integ != 0, (loop.gear, loop.integ)
+    count_before = loop.count
+
+    # Restart window in an acquisition window, then idle and the echo state again
+    await window(freq=1, restart=1, qualify=[1] * NUM_PAIRS)
+    for _ in range(15):
+        seen = await window(freq=0, state=0)
+        assert (seen["integ"], seen["u"], seen["gear"]) == (0, 0, 0), seen
+    for _ in range(10):
+        seen = await window(freq=0)
+    assert (seen["integ"], seen["u"], seen["gear"]) == (0, 0, 0), seen
+
+    # First acquisition window from zero, at the gains of gear 0
+    err = errors()
+    ted = loop.detector(err, 2)
+    seen = await run.step(err=err, freq=1, enable=0, qualify=[1] * NUM_PAIRS)
+    loop.window(err, 2, [1] * NUM_PAIRS, freq=1)
+    assert (seen["integ"], seen["u"], seen["gear"]) == (0, 0, 0), seen
+    assert (loop.integ, loop.phase) == (rs(ted, 6), rs(ted, 2) % (1 << 28)), (loop.integ, ted)
+
+    # A counter left over from before the restart would shift early
+    running = 1
+    for _ in range(3 * step):
+        qualify = [int(rng.random() < 0.8)] * NUM_PAIRS
+        seen = await window(freq=1, qualify=qualify)
+        assert seen["gear"] == running // step, (seen, running, count_before)
+        running += qualify[2]
+    await check_full_phase(run, loop)
