@@ -79,7 +79,7 @@ computation on the plant.
 | `test_master[blocked_startup]` | reduced | Reference word held at -100 from the echo state, which the loop runs from. Two forward crossings in echo to a line offset of +2, where the next one is blocked. `STATUS.LINE_BLOCK` is held in the restart window only, the LINE_BLOCK and RESTART interrupts fire, `RESTARTS` reads one start-up restart and the offset walks back to 0 | 107 s processor, 3,230 windows |
 | `test_master[cross_both_ways_link]` (slow) | reduced | The working 1 m link in the master role (data from about window 22,600) with the code near 1004 at a line offset of -1. Far-end ramps of one code per 32 windows until the loop crosses forward, then back. Line offsets, read counts and placeholders as above, and 99 % of the last 500 decisions of every pair match the partner after each crossing | 677 s processor, 28,609 windows (forward crossing in window 24,275, backward in 27,746, at least 99.2 % of the decisions right after each) |
 | `test_master[path_length_link]` (slow) | reduced | The same working link and ramps, a forward then a backward realignment. The line offset returns, one read per window again with index `n` leaving in window `n + 12 + d_p - a_p`, and 99 % of the last 500 decisions of every pair match the partner | 645 s processor, 27,538 windows (forward crossing in window 24,275, backward in 26,574) |
-| `test_slave_ppm` (slow) | reduced | Slave role on 1 m with the partner 100 ppm fast, short start-up with the acquisition and the gears off and the loop running from the FFE phase, then data mode until the code has wrapped twice (at about windows 11,000 and 18,500 on the previous design) | 522 s processor |
+| `test_slave_ppm` (slow) | reduced | Slave role on 1 m with the partner 100 ppm fast, short start-up with the acquisition and the gears off and the loop running from the FFE phase, then data mode until the code has wrapped twice, counted on the code taken the short way round. Marked expected to fail: one wrap (window 18,993) by window 40,126 on this landing's RTL | 480 s processor |
 | `test_acquisition` (`slave_acquisition`, `master_acquisition`) | reduced | Slave role on 1 m with the partner 100 ppm fast, `TED_FREQ` 300 and a gear step of 400: PHASE read over APB in every window must show gear 0 before the predicted shift windows and the next gear after them (qualified acquisition windows counted from the ADC words' clip block), a still code before the acquisition start and a moving one after it, and no `FREQ_LOCKED` before the release. The same programming in the master role keeps the code still through the echo state | 27 s and 22 s |
 | `test_startup_restart` | reduced | A failed export check restarts from AGC. `RESTARTS`, the RESTART interrupt, PGA, phase and gain reset values and sampled taps of every block read 0 after the clear round | 56 s |
 | `test_interrupts` | reduced | Every `IRQ_STATUS` source but LINE_BLOCK raised and cleared, and a CLIP event in the cycle of its W1C | 23 s processor |
