@@ -133,22 +133,21 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's code from a fresh clone with an empty HOME and `CI=true`, on
-commit 3720756 (the later commits merge two test cases into one parametrized
-case and a shared driver, and edit records). The machine was loaded at the
-time with a `make synth`, three slow top-level simulations and six model
-runs, so these are upper bounds. Every step passed in 803 s (13.4 min). The
-previous landing's run, with nothing else on the machine, took 579 s.
+this landing's final code (288391f, before this README edit) from a fresh
+clone with an empty HOME and `CI=true`, while a `make synth` ran on the same
+machine, so the times are upper bounds. Every step passed in 814 s
+(13.6 min). The previous landing's run, with nothing else on the machine,
+took 579 s.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
 | install | 2 s | pinned packages present |
-| lint and elaboration | 255 s | clean |
-| first build of the reduced `lor_top` | 255 s | self-check passed |
-| formal | 255 s | seven proof and cover tasks passed |
+| lint and elaboration | 207 s | clean |
+| first build of the reduced `lor_top` | 208 s | self-check passed |
+| formal | 208 s | seven proof and cover tasks passed |
 | mutants | 434 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 750 s | 417 passed, 5 expected failures |
-| unit benches and top-level groups | 803 s | every group passed, the slowest in 534 s |
+| unit benches and top-level groups | 812 s | every group passed, the slowest in 588 s |
+| model tests | 814 s | 417 passed, 5 expected failures |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
