@@ -189,39 +189,45 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 142,041 um2 (0.1420 mm2) on the RTL this landing started from, per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +50.0 ps (slot counter of `lor_afe_if` into the echo canceller trees) on the same RTL, per unit below | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,758 um2 (0.1418 mm2) on this landing's RTL, per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | FAIL on this landing's RTL: worst -33.9 ps, 223 failing endpoints, total -2,060.7 ps, all on the path from the slot counter of `lor_afe_if` into the last level of the echo canceller trees. The same path had +50.0 ps on the RTL this landing started from, and neither unit changed (see below) | `make synth` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on the RTL this landing started from, before the slave-role
-frequency acquisition, which adds a detector row, two error registers per
-pair and a compare to `lor_ted`, `lor_seq` and `lor_csr`. It took about
-71 minutes on the shared machine. The flow flattens `lor_align`, whose cells
-count under the glue of `lor_top`.
+run below is on this landing's RTL (commit a3d9fd0, after which only the
+checkers, tests and documents changed). It took about 72 minutes on the shared
+machine. The flow flattens `lor_align`, whose cells count under the glue of
+`lor_top`. The run on the RTL this landing started from gave 142,041 um2 and
+a worst slack of +50.0 ps on the same path.
 
 | Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
 | --- | --- | --- | --- |
-| lor_ec | 42,406 | 7,906 | +50.0 |
-| lor_lms | 36,622 | 8,618 | +301.0 |
-| lor_next | 29,858 | 6,411 | +214.6 |
-| lor_slicer | 10,169 | 2,375 | +345.7 |
-| lor_afe_if | 8,808 | 4,439 | +271.5 |
-| lor_ffe | 6,125 | 1,495 | +514.9 |
-| lor_rxfront | 3,425 | 730 | +518.0 |
-| lor_mon | 2,084 | 560 | +349.9 |
-| lor_csr | 1,094 | 577 | +758.3 |
-| lor_ted | 862 | 212 | +516.2 |
-| lor_seq | 371 | 52 | +436.1 |
-| lor_align and glue of lor_top | 218 | 54 | +473.8 (lor_align), +169.7 (top-level ports) |
-| Total | 142,041 (0.1420 mm2) | 33,427 | +50.0 |
+| lor_ec | 42,406 | 7,906 | -33.9 |
+| lor_lms | 36,428 | 8,618 | +275.4 |
+| lor_next | 29,657 | 6,411 | +206.7 |
+| lor_slicer | 10,194 | 2,375 | +256.3 |
+| lor_afe_if | 8,808 | 4,439 | +159.2 |
+| lor_ffe | 6,103 | 1,495 | +454.6 |
+| lor_rxfront | 3,337 | 730 | +560.1 |
+| lor_mon | 2,084 | 560 | +283.1 |
+| lor_csr | 1,118 | 589 | +780.7 |
+| lor_ted | 1,033 | 256 | +459.0 |
+| lor_seq | 374 | 52 | +300.4 |
+| lor_align and glue of lor_top | 218 | 54 | +443.8 (lor_align), +135.9 (top-level ports) |
+| Total | 141,758 (0.1418 mm2) | 33,484 | -33.9 |
 
-The worst paths start at the slot counter of `lor_afe_if` (`slot_q[0]` and
-`slot_q[1]`) and end in the last carry-save level of the echo canceller trees,
-+50.0 to +76.4 ps over the twenty worst. That is little margin for placement,
-and no placed run of `lor_ec` has been made.
+The worst paths start at the slot counter of `lor_afe_if` (`slot_q[0]`) and
+end in the last carry-save level of the echo canceller trees, -33.9 to
+-20.1 ps over the twenty worst. Neither unit changed in this landing, and
+the earlier run on the same two units gave +50.0 ps, so the unplaced figure
+on this path moved by about 80 ps with the rest of the netlist. That points
+at the buffering of the counter's fan-out, which drives every tree row of
+four pairs and is built anew in each run. A copy of the slot counter per
+pair, or a slot decode registered inside `lor_ec`, would take this fan-out
+off the path. It was not made in this landing, and no placed run of
+`lor_ec` has been made.
 
 ### Layout
 
@@ -285,6 +291,7 @@ restart counter and missed six whose X never reaches an output.
 | A quiet in which our echo drifts by 2 % loses the 100 m link | After refresh the drifted echo leaves residue about 30 dB under the far-end signal (2 % of an echo 4.1 dB above it at 100 m), the decision-directed cancellers and gain loop do not pull back from the errors, and the gain runs away (`jitter.py --ppm 100 --events`, 93 % symbol errors at +100 and -100 ppm, this design and the one before). With 1 % or no drift the quiet holds the link. The previous records of a 2 % quiet holding were taken on the channel before its echo grew to 1,024 taps, and the cause of the difference is not located |
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
+| Setup timing is missed by 33.9 ps on the slot counter into the echo canceller trees | `make synth` on this landing's RTL: 223 endpoints fail, all from `slot_q` of `lor_afe_if` into the last tree level of `lor_ec`, neither of which changed (+50.0 ps on the previous RTL). The fan-out of the counter is the cause. The fix named under Area and timing per unit was not made, because the result came after the landing's last CI run |
 | The alignment check is off at reset | On the 100 m channel of seed 1 at 0 ppm it moved pair 3, which needs no move, and lost it (previous design). With the frequency acquisition, setting `ALIGN_CTRL.ENABLE` did not change the 30 m seed 1 result at +100 ppm and gave no data state at -100 and 0 ppm (`jitter.py --lengths 30 --writes 0x110=0x1014A681`). No rule yet tells a 100 m pair from one half a symbol off |
 | Pairs half a symbol behind the reference pair lose the partner at 1 m with the reset values, and miss the SNR criterion with the check enabled | With `ALIGN_CTRL.ENABLE` set, pairs 1 to 3 move at 1 m and hold data mode, but pairs 1 and 2 reach 41.8 dB against 45.4 and 45.5 dB. Their DFE-state error is 11 to 13 dB above pair 0's, not located, and deciding right after the reference loop settles gains only 0.2 dB. At 30 m pair 3 misses by 0.1 dB with no move, and 100 m passes. Seed 1 and the bit-exact model only |
 | `test_link_after_full_startup[pair_skew_link]` fails and is marked expected to fail, and `test_align_depths` (slow) has not passed | In `pair_skew_link` the half-symbol pairs do not move in a 20,000-window FFE phase and follow the partner on 43, 44 and 40 % of the decisions. `test_align_depths` matched the model on every output in two runs, with pairs at `SKEW` 0 and 12 moving by -1 and following the partner, but its lane check used the depths written at the start, while the channel's deskew ends at 13 / 0 / 12 / 13. The check against the final deskew has not been run. No test in `make test` moves a pair at the top level |
