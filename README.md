@@ -197,7 +197,7 @@ taken on the channel before it.
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
 run below is on this landing's RTL (commit a3d9fd0, after which only the
-checkers, tests and documents changed). It took about 72 minutes on the shared
+checkers, the double-precision model, tests and documents changed). It took about 72 minutes on the shared
 machine. The flow flattens `lor_align`, whose cells count under the glue of
 `lor_top`. The run on the RTL this landing started from gave 142,041 um2 and
 a worst slack of +50.0 ps on the same path.
