@@ -28,7 +28,7 @@ def record(length, seed):
     runner = loop.LinkRun(model, "fixed", channel, ECHO_WINDOWS)
     link = runner.run(ECHO_WINDOWS)
     words = np.arange(ECHO_WINDOWS - 9)
-    instant = (words + channel.theta[words] + channel.start_phase) * channel._rate - words
+    instant = loop.partner_instant(channel, words)
     return link.error[model.cfg.settings().ref_pair, :words.size], instant, link.states[:words.size]
 
 

@@ -218,6 +218,12 @@ def slicer_snr(link, settle, span):
     return np.array(snr)
 
 
+def partner_instant(channel, words):
+    """Our sampling instant of ADC word(s) `words` against the partner's symbol grid, in UI
+    and unwrapped, less the word index."""
+    return (words + channel.theta[words] + channel.start_phase) * channel._rate - words
+
+
 def symbol_errors(link, channel, count, skip=24, after=0):
     """Data-mode symbol error rate per pair against the partner's levels.
 

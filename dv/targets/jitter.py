@@ -28,9 +28,7 @@ RETRAIN_ADDRS = (loop.regs.DURATION_ECHO, loop.regs.DURATION_FFE, loop.regs.DURA
 
 def partner_phase(channel, first, last):
     """Change of our sampling instant against the partner's symbol grid, in UI."""
-    def instant(word):
-        return (word + channel.theta[word] + channel.start_phase) * channel._rate - word
-    return instant(last) - instant(first)
+    return loop.partner_instant(channel, last) - loop.partner_instant(channel, first)
 
 
 def jitter(link, first, span):
