@@ -3,9 +3,11 @@
 // Every pair other than the reference pair watches the stated value of its
 // FFE first precursor. Once the reference loop has settled and the pair's MSE
 // is under 2^LEVEL, a precursor that stays past the MINUS or PLUS level for
-// 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol. We send the move two windows after the
-// decision, so that the FFE, the DFE and the alignment status change at the
-// same edge, and hold the pair's qualify low for 29 windows from the decision.
+// 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol. A
+// move by -1 also needs the precursor the MINUS level below the first
+// postcursor tap. We send the move two windows after the decision, so that
+// the FFE, the DFE and the alignment status change at the same edge, and hold
+// the pair's qualify low for 29 windows from the decision.
 module lor_align
   import lor_pkg::*;
 (
@@ -24,6 +26,7 @@ module lor_align
     input logic ted_align_acquired_i,
     input logic ted_align_freq_locked_i,
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_i,
+    input logic [NumPairs-1:0][FfeW-1:0] ffe_align_post_i,
     input logic [NumPairs-1:0][31:0] mon_align_mse_i,
     output align_status_t align_all_status_o,
     output align_move_t align_all_move_o
@@ -31,8 +34,20 @@ module lor_align
 
   localparam int unsigned LevelW = FfeW + 1;
   localparam int unsigned BlockCountW = $clog2(AlignBlockWindows + 1);
-  localparam logic [SlotW-1:0] PreSlot = SlotW'((FfePreTap < FfeClass0Taps) ? 0 :
-      (FfePreTap < FfeClass0Taps + FfeClass1Taps) ? 1 : 2);
+  localparam int unsigned PostTap = FfeMainTap + 1;
+
+  // Slot in which the lanes read a tap
+  function automatic logic [SlotW-1:0] read_slot(int unsigned tap);
+    if (tap < FfeClass0Taps) begin
+      return SlotW'(0);
+    end else if (tap < FfeClass0Taps + FfeClass1Taps) begin
+      return SlotW'(1);
+    end
+    return SlotW'(2);
+  endfunction
+
+  localparam logic [SlotW-1:0] PreSlot = read_slot(FfePreTap);
+  localparam logic [SlotW-1:0] PostSlot = read_slot(PostTap);
 
   logic window_load;
   logic restart;
@@ -77,21 +92,45 @@ module lor_align
   logic [NumPairs-1:0] ask_live;
   logic [NumPairs-1:0] later_live;
 
+  // The lanes read each tap in its own slot only, so we take both taps there.
+  // Later slots may already hold a write-back that belongs to the next window.
+  // The precursor slot comes first, so its tap is held until the postcursor slot.
+  logic [NumPairs-1:0][FfeW-1:0] pre_held;
+
+  if (PreSlot == PostSlot) begin : g_pre_live
+    assign pre_held = ffe_align_pre_i;
+  end else begin : g_pre_held
+    logic [NumPairs-1:0][FfeW-1:0] pre_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pre_q <= '0;
+      end else if (tb_i.run && (tb_i.slot == PreSlot)) begin
+        pre_q <= ffe_align_pre_i;
+      end
+    end
+
+    assign pre_held = pre_q;
+  end
+
   always_comb begin
     logic signed [LevelW-1:0] pre;
+    logic signed [LevelW-1:0] post;
+    logic signed [LevelW-1:0] pre_over_post;
     logic down;
     logic up;
     for (int unsigned p = 0; p < NumPairs; p++) begin
-      pre = $signed({ffe_align_pre_i[p][FfeW-1], ffe_align_pre_i[p]});
-      down = (cfg_i.align.minus != '0) && (pre <= minus_level) && (align_q[p] != AlignMinus);
+      pre = $signed({pre_held[p][FfeW-1], pre_held[p]});
+      post = $signed({ffe_align_post_i[p][FfeW-1], ffe_align_post_i[p]});
+      pre_over_post = pre - post;
+      down = (cfg_i.align.minus != '0) && (pre <= minus_level) &&
+          (pre_over_post <= minus_level) && (align_q[p] != AlignMinus);
       up = (cfg_i.align.plus != '0) && (pre >= plus_level) && (align_q[p] != AlignPlus);
       ask_live[p] = down || up;
       later_live[p] = !down;
     end
   end
 
-  // The lanes read the precursor in its own slot only, so we sample it there.
-  // Later slots may already hold a write-back that belongs to the next window.
   logic [NumPairs-1:0] ask_q;
   logic [NumPairs-1:0] later_q;
   logic [NumPairs-1:0] ask;
@@ -101,16 +140,16 @@ module lor_align
     if (!rst_ni) begin
       ask_q   <= '0;
       later_q <= '0;
-    end else if (tb_i.run && (tb_i.slot == PreSlot)) begin
+    end else if (tb_i.run && (tb_i.slot == PostSlot)) begin
       ask_q   <= ask_live;
       later_q <= later_live;
     end
   end
 
-  if (PreSlot == SlotW'(2)) begin : g_pre_last
+  if (PostSlot == SlotW'(2)) begin : g_post_last
     assign ask   = ask_live;
     assign later = later_live;
-  end else begin : g_pre_early
+  end else begin : g_post_early
     assign ask   = ask_q;
     assign later = later_q;
   end

@@ -19,7 +19,8 @@ module lor_ffe
     output logic [NumPairs-1:0][FfeLmsLanes-1:0][CoefW-1:0] ffe_lms_coef_o,
     input logic [NumPairs-1:0][FfeLmsLanes-1:0][CoefW-1:0] lms_ffe_coef_i,
     input logic [NumPairs-1:0][FfeLmsLanes-1:0] lms_ffe_wen_i,
-    output logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_o
+    output logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_o,
+    output logic [NumPairs-1:0][FfeW-1:0] ffe_align_post_o
 );
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -37,7 +38,8 @@ module lor_ffe
         .ffe_lms_coef_o(ffe_lms_coef_o[p]),
         .lms_ffe_coef_i(lms_ffe_coef_i[p]),
         .lms_ffe_wen_i(lms_ffe_wen_i[p]),
-        .ffe_align_pre_o(ffe_align_pre_o[p])
+        .ffe_align_pre_o(ffe_align_pre_o[p]),
+        .ffe_align_post_o(ffe_align_post_o[p])
     );
   end
 

@@ -26,7 +26,8 @@ module lor_ffe_pair
     output logic      [ FfeLmsLanes-1:0][ CoefW-1:0] ffe_lms_coef_o,
     input  logic      [ FfeLmsLanes-1:0][ CoefW-1:0] lms_ffe_coef_i,
     input  logic      [ FfeLmsLanes-1:0]             lms_ffe_wen_i,
-    output logic      [        FfeW-1:0]             ffe_align_pre_o
+    output logic      [        FfeW-1:0]             ffe_align_pre_o,
+    output logic      [        FfeW-1:0]             ffe_align_post_o
 );
 
   localparam int unsigned TapW = $clog2(FfeTaps);
@@ -38,8 +39,8 @@ module lor_ffe_pair
   localparam logic [FfeRegW-1:0] MainTapReg = FfeRegW'(FfeMainValue) << GuardW;
   localparam int unsigned RoundedW = FfeSumW - SoftShift;
 
-  if (FfeMainTap < 1 || FfeMainTap >= FfeTaps || FfePreTap != FfeMainTap - 1) begin : g_main_tap_check
-    $error("FfeMainTap must lie in 1 to FfeTaps - 1, with FfePreTap right before it");
+  if (FfeMainTap < 1 || FfeMainTap >= FfeTaps - 1 || FfePreTap != FfeMainTap - 1) begin : g_main_tap_check
+    $error("FfeMainTap must lie in 1 to FfeTaps - 2, with FfePreTap right before it");
   end
 
   typedef struct packed {
@@ -80,7 +81,7 @@ module lor_ffe_pair
   localparam int unsigned GapAges = FfeLineDepth - FfeMainTap - 1;
 
   logic [GapDelay-2:0] gap_q;
-  logic [GapAges-1:0] gap_close_q;
+  logic [ GapAges-1:0] gap_close_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,7 +221,8 @@ module lor_ffe_pair
     end
   end
 
-  assign ffe_align_pre_o = coef[FfePreTap][FfeRegW-1:GuardW];
+  assign ffe_align_pre_o  = coef[FfePreTap][FfeRegW-1:GuardW];
+  assign ffe_align_post_o = coef[FfeMainTap+1][FfeRegW-1:GuardW];
 
   // Lane operands for this slot
   logic [FfeLanes-1:0][  FfeW-1:0] lane_coef;

@@ -110,6 +110,7 @@ module lor_top
   align_status_t align_all_status;
   align_move_t align_all_move;
   logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre;
+  logic [NumPairs-1:0][FfeW-1:0] ffe_align_post;
   logic [NumPairs-1:0] slc_mon_align_block;
   logic mon_csr_diag_busy_q;
   logic [NumPairs-1:0][PgaW-1:0] rxf_afe_pga_q;
@@ -218,7 +219,8 @@ module lor_top
       .ffe_lms_coef_o(ffe_lms_coef),
       .lms_ffe_coef_i(lms_ffe_coef),
       .lms_ffe_wen_i(lms_ffe_wen),
-      .ffe_align_pre_o(ffe_align_pre)
+      .ffe_align_pre_o(ffe_align_pre),
+      .ffe_align_post_o(ffe_align_post)
   );
 
   // Slicers and DFE
@@ -315,6 +317,7 @@ module lor_top
       .ted_align_acquired_i(ted_csr_phase_acquired_q),
       .ted_align_freq_locked_i(ted_csr_freq_locked_q),
       .ffe_align_pre_i(ffe_align_pre),
+      .ffe_align_post_i(ffe_align_post),
       .mon_align_mse_i(mon_csr_mse_q),
       .align_all_status_o(align_all_status),
       .align_all_move_o(align_all_move)

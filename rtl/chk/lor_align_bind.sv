@@ -5,7 +5,10 @@ bind lor_align lor_align_chk u_align_chk (
     .tb_i(tb_i),
     .cfg_i(cfg_i),
     .seq_align_restart_i(seq_align_restart_i),
+    .ffe_align_pre_i(ffe_align_pre_i),
+    .ffe_align_post_i(ffe_align_post_i),
     .decide(decide),
+    .later(later),
     .align_all_status_o(align_all_status_o),
     .align_all_move_o(align_all_move_o)
 );

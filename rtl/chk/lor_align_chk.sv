@@ -7,7 +7,10 @@ module lor_align_chk
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
     input logic seq_align_restart_i,
+    input logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_i,
+    input logic [NumPairs-1:0][FfeW-1:0] ffe_align_post_i,
     input logic [NumPairs-1:0] decide,
+    input logic [NumPairs-1:0] later,
     input align_status_t align_all_status_o,
     input align_move_t align_all_move_o
 );
@@ -25,6 +28,37 @@ module lor_align_chk
 
   assign window_load  = tb_i.run && tb_i.win_edge;
   assign restart_edge = window_load && seq_align_restart_i;
+
+  // Taps as the lanes read them, each in its own slot
+  localparam int unsigned LevelW = FfeW + 1;
+  localparam int unsigned PostTap = FfeMainTap + 1;
+  localparam logic [SlotW-1:0] PreSlot = SlotW'((FfePreTap < FfeClass0Taps) ? 0 :
+      (FfePreTap < FfeClass0Taps + FfeClass1Taps) ? 1 : 2);
+  localparam logic [SlotW-1:0] PostSlot = SlotW'((PostTap < FfeClass0Taps) ? 0 :
+      (PostTap < FfeClass0Taps + FfeClass1Taps) ? 1 : 2);
+
+  logic [NumPairs-1:0][FfeW-1:0] pre_read_q;
+  logic [NumPairs-1:0][FfeW-1:0] post_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_read_q  <= '0;
+      post_read_q <= '0;
+    end else if (tb_i.run) begin
+      if (tb_i.slot == PreSlot) begin
+        pre_read_q <= ffe_align_pre_i;
+      end
+      if (tb_i.slot == PostSlot) begin
+        post_read_q <= ffe_align_post_i;
+      end
+    end
+  end
+
+  logic signed [LevelW-1:0] minus_level;
+  logic signed [LevelW-1:0] plus_level;
+
+  assign minus_level = -$signed(LevelW'({cfg_i.align.minus, AlignLevelShift'(0)}));
+  assign plus_level  = $signed(LevelW'({cfg_i.align.plus, AlignLevelShift'(0)}));
 
   // Status and moves change at window edges only
   a_status_stable :
@@ -64,6 +98,28 @@ module lor_align_chk
     a_never_reference :
     assert property (@(posedge clk_i) disable iff (checks_off)
         decide[p] |-> cfg_i.ref_pair != PairIdxW'(p));
+
+    // Every decision rests on the taps held in its window. A tap read in the
+    // last slot is still on the input at the window edge.
+    logic [FfeW-1:0] pre_read;
+    logic [FfeW-1:0] post_read;
+    logic signed [LevelW-1:0] pre;
+    logic signed [LevelW-1:0] post;
+
+    assign pre_read = (PreSlot == SlotW'(2)) ? ffe_align_pre_i[p] : pre_read_q[p];
+    assign post_read = (PostSlot == SlotW'(2)) ? ffe_align_post_i[p] : post_read_q[p];
+    assign pre = $signed({pre_read[FfeW-1], pre_read});
+    assign post = $signed({post_read[FfeW-1], post_read});
+
+    a_minus_past_levels :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load && decide[p] && !later[p] |->
+        (cfg_i.align.minus != '0) && (pre <= minus_level) && (pre - post <= minus_level));
+
+    a_plus_past_level :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load && decide[p] && later[p] |->
+        (cfg_i.align.plus != '0) && (pre >= plus_level));
 
     // One step at the edge of an applied move, in its direction
     logic step_q;
