@@ -454,7 +454,8 @@ its value while ``PSEL`` is low.
      - 0x1014A680
      - [0] ENABLE, [7:4] DWELL (the check must ask for a move in 2^DWELL
        consecutive windows), [11:8] MINUS and [20:16] PLUS (first-precursor
-       levels in sixteenths of the main tap, 0 turns that direction off),
+       levels in sixteenths of the main tap, 0 turns that direction off,
+       MINUS also applies to the precursor less the first postcursor),
        [15:12] LEVEL (the pair's MSE must be under 2^LEVEL, 0 drops the
        condition), [31:24] SETTLE (slave-role settle time, units of 256
        windows)

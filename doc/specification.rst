@@ -256,14 +256,31 @@ precursor small.
 The check
 ^^^^^^^^^
 
-Let ``f`` be the stated value of FFE tap ``M - 1`` of pair ``p`` held in
-window ``T`` (the value the lanes read, ``reg >> 8``), and ``L = 256`` a
-sixteenth of the main tap. With the fields of ``ALIGN_CTRL`` held in window
-``T``, the direction asked for is
+Let ``f`` and ``g`` be the stated values of FFE taps ``M - 1`` and ``M + 1``
+of pair ``p`` held in window ``T`` (the values the lanes read, ``reg >> 8``),
+and ``L = 256`` a sixteenth of the main tap. With the fields of
+``ALIGN_CTRL`` held in window ``T``, the direction asked for is
 
-* ``delta = -1`` when ``MINUS != 0``, ``f <= -L * MINUS`` and ``a_p > -1``,
+* ``delta = -1`` when ``MINUS != 0``, ``f <= -L * MINUS``,
+  ``f - g <= -L * MINUS`` and ``a_p > -1``,
 * else ``delta = +1`` when ``PLUS != 0``, ``f >= L * PLUS`` and ``a_p < 1``,
 * else none.
+
+The condition on ``f - g`` keeps long cables from moving. On the 100 m
+channel the pulse is broad, and the FFE sharpens it with a negative tap on
+each side of the main tap whatever the alignment. Pair 3 of seed 1 settles
+with ``f`` near -1,800 and ``g`` near -1,950, past the ``MINUS`` level but
+not below its own postcursor. A pair half a symbol off cancels the next
+symbol's sample alone, so its postcursor tap stays small (``f`` near -2,000
+and ``g`` near -60 on the 1 m channel). A move by -1 of such a 100 m pair
+is not needed, because both alignments reach about the same SNR there, and
+the pair does not recover from it. The cleared precursors and the DFE start
+are far from what the new alignment needs. In the bit-exact model, pair 3 of
+seed 1 and pair 1 of seed 3 moved that way early in the NEXT state. About
+40,000 windows later their error was still 14 to 21 dB above that of the
+pairs that trained normally, and on seed 1 the start-up restarted at the
+end of the DFE state. The +1 side needs no such condition, since a sharpening filter
+never puts a precursor above the main tap.
 
 The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
 ``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the

@@ -302,7 +302,8 @@ class FloatModel:
         locked = released and last_gear(cfg, self.gear)
         settled = locked and aligner.settle >= settings.settle * 256
         precursor = self.ffe[:, FFE_PRECURSOR] * 4096.0
-        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, mse)
+        postcursor = self.ffe[:, FFE_MAIN + 1] * 4096.0
+        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, postcursor, mse)
         aligner.advance(T, self.state, loop_on and locked)
         aligner.land(T)
 

@@ -1,4 +1,4 @@
-"""Per-pair symbol alignment: the first-precursor check and the FFE move it decides."""
+"""Per-pair symbol alignment: the precursor check and the FFE move it decides."""
 
 from dataclasses import dataclass, replace
 
@@ -96,9 +96,17 @@ def move_feedback(row, step, cursor_value):
     return moved
 
 
-def precursor_step(precursor, align, settings):
-    """Direction the first precursor asks for, 0 when it asks for none."""
-    if settings.minus and precursor <= -settings.minus * LEVEL_UNIT and align > ALIGN_MIN:
+def precursor_step(precursor, postcursor, align, settings):
+    """Direction the first precursor asks for, 0 when it asks for none.
+
+    A long cable makes the FFE sharpen a broad pulse with a negative tap on
+    each side of the main tap. That precursor says nothing about the
+    alignment, so a move by -1 also needs the precursor to lie the level
+    below the first postcursor tap.
+    """
+    level = settings.minus * LEVEL_UNIT
+    if settings.minus and precursor <= -level and precursor - postcursor <= -level \
+            and align > ALIGN_MIN:
         return -1
     if settings.plus and precursor >= settings.plus * LEVEL_UNIT and align < ALIGN_MAX:
         return 1
@@ -136,7 +144,7 @@ class Aligner:
             align[move.pair] += move.step
         self.align = tuple(align)
 
-    def check(self, T, settings, state, ref_pair, settled, precursor, mse):
+    def check(self, T, settings, state, ref_pair, settled, precursor, postcursor, mse):
         """Check of window T on the values held in it. Returns the moves decided."""
         decided = []
         training = state in (STATE_FFE, STATE_NEXT)
@@ -144,7 +152,8 @@ class Aligner:
             quiet = settings.level == 0 or mse[p] < 1 << settings.level
             active = (settings.enable and p != ref_pair and training and settled and quiet
                       and not self.done and not self.blocks(p, T))
-            step = precursor_step(precursor[p], self.align[p], settings) if active else 0
+            step = (precursor_step(precursor[p], postcursor[p], self.align[p], settings)
+                    if active else 0)
             if not step:
                 self.count[p] = 0
             elif self.count[p] + 1 >= 1 << settings.dwell:

@@ -596,7 +596,9 @@ class RefModel:
         else:
             settled = released and locked and aligner.settle >= settings.settle * SETTLE_UNIT
         precursor = (self.ffe[:, FFE_PRECURSOR] >> GUARD).tolist()
-        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, self.status["mse"])
+        postcursor = (self.ffe[:, FFE_MAIN + 1] >> GUARD).tolist()
+        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, postcursor,
+                      self.status["mse"])
         aligner.advance(T, self.state, self._loop_on(cfg.start_ted) and released and locked)
         aligner.land(T)
 

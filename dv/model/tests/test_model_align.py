@@ -28,12 +28,13 @@ def align_config(skew=(0, 0, 0, 0), frozen=True, ffe=400, nxt=400, dfe=40, **wri
     return cfg
 
 
-def preload(run, precursor, seed=5):
+def preload(run, precursor, seed=5, postcursor=0):
     rng = np.random.default_rng(seed)
     ffe = rng.integers(-(1 << 16), 1 << 16, (4, 16))
     ffe[:, MAIN] = MAIN_REGISTER
     ffe[0, MAIN - 1] = 0
     ffe[PAIR, MAIN - 1] = precursor << 8
+    ffe[PAIR, MAIN + 1] = postcursor << 8
     dfe = rng.integers(-(1 << 15), 1 << 15, (4, 24))
     run.model.set_coefficients(ffe=ffe, dfe=dfe)
     return ffe.copy(), dfe.copy()
@@ -114,6 +115,25 @@ def test_minus_level_is_inclusive(level, moves):
     preload(run, level)
     step_quiet(run, FFE_FIRST + 20)
     assert (run.out[-1].debug["align"][PAIR] == -1) == moves
+
+
+# The precursor must also lie 1536 below the first postcursor tap
+@pytest.mark.parametrize("postcursor,moves", [(-464, True), (-465, False), (-2000, False),
+                                              (3000, True)])
+def test_minus_move_needs_the_precursor_below_the_postcursor(postcursor, moves):
+    cfg = align_config()
+    run = Run(cfg)
+    preload(run, -2000, postcursor=postcursor)
+    step_quiet(run, FFE_FIRST + 20)
+    assert (run.out[-1].debug["align"][PAIR] == -1) == moves
+
+
+def test_postcursor_never_holds_a_plus_move():
+    cfg = align_config()
+    run = Run(cfg)
+    preload(run, 20 * SIXTEENTH, postcursor=3000)
+    step_quiet(run, FFE_FIRST + 20)
+    assert run.out[-1].debug["align"][PAIR] == 1
 
 
 def test_dwell_restarts_when_the_precursor_recovers():
