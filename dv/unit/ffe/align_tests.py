@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from unit_bench import pack, reset_then_clock, to_signed
@@ -17,6 +18,9 @@ SETTLE_UNIT = 256
 COUNT_MAX = 0xFFFF
 BLOCK_LAST = 29
 APPLY_DELAY = 2
+# FFE taps 0-4, 5-9 and 10-15 are read in slots 0, 1 and 2
+CLASS_TAPS = (5, 5, 6)
+MAIN_TAP = 4
 
 STATE_IDLE, STATE_AGC, STATE_ECHO, STATE_FFE, STATE_NEXT = 0, 1, 2, 3, 4
 STATE_DFE, STATE_EXPORT, STATE_DATA, STATE_QUIET, STATE_REFRESH = 5, 6, 7, 8, 9
@@ -24,6 +28,25 @@ STATE_DFE, STATE_EXPORT, STATE_DATA, STATE_QUIET, STATE_REFRESH = 5, 6, 7, 8, 9
 
 def ctrl_word(enable, dwell, minus, plus, settle, level):
     return enable | (dwell << 4) | (minus << 8) | (level << 12) | (plus << 16) | (settle << 24)
+
+
+def read_slot(tap):
+    first = 0
+    for slot, taps in enumerate(CLASS_TAPS):
+        if tap < first + taps:
+            return slot
+        first += taps
+    raise ValueError(tap)
+
+
+PRE_SLOT = read_slot(MAIN_TAP - 1)
+POST_SLOT = read_slot(MAIN_TAP + 1)
+
+
+def minus_asks(ctrl, pre, post):
+    """The precursor and the first postcursor both past the MINUS level."""
+    level = -LEVEL * ctrl["minus"]
+    return ctrl["minus"] and pre <= level and pre - post <= level
 
 
 class AlignModel:
@@ -70,9 +93,10 @@ class AlignModel:
                       and w["state"] in (STATE_FFE, STATE_NEXT) and settled and quiet
                       and not self.done and not self.block(p, T))
             pre = w["pre"][p]
+            post = w["post"][p]
             delta = 0
             if active:
-                if ctrl["minus"] and pre <= -LEVEL * ctrl["minus"] and self.align[p] > -1:
+                if minus_asks(ctrl, pre, post) and self.align[p] > -1:
                     delta = -1
                 elif ctrl["plus"] and pre >= LEVEL * ctrl["plus"] and self.align[p] < 1:
                     delta = 1
@@ -86,8 +110,14 @@ class AlignModel:
                 self.count[p] = min(self.count[p] + 1, COUNT_MAX)
             if active and pre in (-LEVEL * ctrl["minus"], LEVEL * ctrl["plus"]):
                 events.append("level_equal")
-            if (active and ((ctrl["minus"] and pre <= -LEVEL * ctrl["minus"]
-                             and self.align[p] == -1)
+            old_minus = ctrl["minus"] and pre <= -LEVEL * ctrl["minus"]
+            if active and old_minus and self.align[p] > -1:
+                if minus_asks(ctrl, pre, post):
+                    if pre - post == -LEVEL * ctrl["minus"]:
+                        events.append("post_equal")
+                else:
+                    events.append("post_refused")
+            if (active and ((minus_asks(ctrl, pre, post) and self.align[p] == -1)
                             or (ctrl["plus"] and pre >= LEVEL * ctrl["plus"]
                                 and self.align[p] == 1))):
                 events.append("limit_refused")
@@ -124,8 +154,9 @@ class Stimulus:
     """Sequencer walk with restarts, loop flags and precursors that sit past
     the levels for stretches."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, post_rng):
         self.rng = rng
+        self.post_rng = post_rng
         self.state = STATE_IDLE
         self.left = 3
         self.restart_next = False
@@ -137,6 +168,8 @@ class Stimulus:
         self.new_ctrl()
         self.pre_mode = [0] * PAIRS
         self.pre_left = [0] * PAIRS
+        self.post_mode = [0] * PAIRS
+        self.post_left = [0] * PAIRS
         self.mse = [0] * PAIRS
 
     def new_ctrl(self):
@@ -166,6 +199,30 @@ class Stimulus:
         if rng.random() < 0.03:
             return rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1))
         return self.pre_mode[p]
+
+    def post_value(self, p, pre):
+        """First postcursor, often on either side of pre + the MINUS level."""
+        rng = self.post_rng
+        low, high = -(1 << (FFE_W - 1)), (1 << (FFE_W - 1)) - 1
+        if self.post_left[p] == 0:
+            self.post_left[p] = rng.randrange(1, 40)
+            self.post_mode[p] = rng.choice(["zero", "edge", "edge", "near", "random", "low",
+                                            "high"])
+        self.post_left[p] -= 1
+        mode = self.post_mode[p]
+        if mode == "edge":
+            value = pre + LEVEL * self.ctrl["minus"] + rng.choice([-1, 0, 0, 1])
+        elif mode == "near":
+            value = pre + rng.randrange(-300, 300)
+        elif mode == "random":
+            value = rng.randrange(low, high + 1)
+        elif mode == "low":
+            value = low
+        elif mode == "high":
+            value = high
+        else:
+            value = 0
+        return min(max(value, low), high)
 
     def window(self):
         rng = self.rng
@@ -210,6 +267,7 @@ class Stimulus:
                                           (1 << level) - 1, 1 << level, rng.randrange(1 << 32)])
         if self.state in (STATE_IDLE, STATE_AGC) and rng.random() < 0.05:
             self.ref_pair = rng.randrange(PAIRS)
+        pre = [self.pre_value(p) for p in range(PAIRS)]
         return {
             "ctrl": dict(self.ctrl),
             "state": self.state,
@@ -219,77 +277,90 @@ class Stimulus:
             "freq_locked": self.freq_locked,
             "loop_ted": self.loop_ted,
             "ref_pair": self.ref_pair,
-            "pre": [self.pre_value(p) for p in range(PAIRS)],
+            "pre": pre,
+            "post": [self.post_value(p, pre[p]) for p in range(PAIRS)],
             "mse": list(self.mse),
         }
+
+
+INPUTS = ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "role_master_i", "ref_pair_i",
+          "align_ctrl_i", "state_i", "loop_ted_i", "restart_i", "acquired_i", "freq_locked_i",
+          "pre_i", "post_i", "mse_i"]
+
+
+def random_taps(rng):
+    return [rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1)) for _ in range(PAIRS)]
+
+
+async def drive_window(dut, T, w, model, rng, post_rng):
+    """Drive window T slot by slot, compare every slot with the model and step it."""
+    ctrl = w["ctrl"]
+    for slot in range(SLOTS):
+        await FallingEdge(dut.clk)
+        dut.tb_run_i.value = 1
+        dut.tb_win_edge_i.value = int(slot == SLOTS - 1)
+        dut.tb_slot_i.value = slot
+        dut.tb_phase_i.value = T % PHASES
+        dut.role_master_i.value = w["role_master"]
+        dut.ref_pair_i.value = w["ref_pair"]
+        dut.align_ctrl_i.value = ctrl_word(ctrl["enable"], ctrl["dwell"], ctrl["minus"],
+                                           ctrl["plus"], ctrl["settle"], ctrl["level"])
+        dut.mse_i.value = pack(w["mse"], 32)
+        dut.state_i.value = w["state"]
+        dut.loop_ted_i.value = w["loop_ted"]
+        dut.restart_i.value = w["restart"]
+        dut.acquired_i.value = w["acquired"]
+        dut.freq_locked_i.value = w["freq_locked"]
+        # The taps of window T are the ones of their read slots. Other slots
+        # show what a write-back of the next window would leave.
+        pre = w["pre"] if slot == PRE_SLOT else random_taps(rng)
+        post = w["post"] if slot == POST_SLOT else random_taps(post_rng)
+        dut.pre_i.value = pack(pre, FFE_W)
+        dut.post_i.value = pack(post, FFE_W)
+        await ReadOnly()
+
+        seen_align = [to_signed(int(dut.align_o.value) >> (ALIGN_W * p), ALIGN_W)
+                      for p in range(PAIRS)]
+        assert seen_align == model.align, (
+            f"window {T} slot {slot}: alignment {seen_align}, expected {model.align}")
+        assert int(dut.align_done_o.value) == int(model.done), (
+            f"window {T} slot {slot}: done {int(dut.align_done_o.value)}, "
+            f"expected {int(model.done)}")
+        block = int(dut.block_o.value)
+        apply = int(dut.apply_o.value)
+        later = int(dut.later_o.value)
+        for p in range(PAIRS):
+            expected = model.block(p, T)
+            assert (block >> p) & 1 == int(expected), (
+                f"window {T} pair {p}: block {(block >> p) & 1}, expected {int(expected)}")
+            step = model.apply(p, T, w["restart"])
+            assert (apply >> p) & 1 == int(step != 0), (
+                f"window {T} pair {p}: apply {(apply >> p) & 1}, expected {int(step != 0)}")
+            if step:
+                assert (later >> p) & 1 == int(step > 0), (
+                    f"window {T} pair {p}: later {(later >> p) & 1}, step {step}")
+        assert int(dut.carry_o.value) == int(model.carry(T)), (
+            f"window {T}: carry {int(dut.carry_o.value)}, expected {int(model.carry(T))}")
+
+    return model.step(T, w)
 
 
 @cocotb.test()
 async def random_training(dut):
     rng = random.Random(11)
+    # The postcursor draws from its own stream, so it leaves the other cases as they were
+    post_rng = random.Random(12)
     model = AlignModel()
-    stimulus = Stimulus(rng)
+    stimulus = Stimulus(rng, post_rng)
     counts = {}
 
-    await reset_then_clock(dut, ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i",
-                                 "role_master_i", "ref_pair_i", "align_ctrl_i", "state_i",
-                                 "loop_ted_i", "restart_i", "acquired_i", "freq_locked_i",
-                                 "pre_i", "mse_i"])
+    await reset_then_clock(dut, INPUTS)
 
     windows = 40000
     for T in range(windows):
         w = stimulus.window()
         ctrl = w["ctrl"]
-        for slot in range(SLOTS):
-            await FallingEdge(dut.clk)
-            dut.tb_run_i.value = 1
-            dut.tb_win_edge_i.value = int(slot == SLOTS - 1)
-            dut.tb_slot_i.value = slot
-            dut.tb_phase_i.value = T % PHASES
-            dut.role_master_i.value = w["role_master"]
-            dut.ref_pair_i.value = w["ref_pair"]
-            dut.align_ctrl_i.value = ctrl_word(ctrl["enable"], ctrl["dwell"], ctrl["minus"],
-                                               ctrl["plus"], ctrl["settle"], ctrl["level"])
-            dut.mse_i.value = pack(w["mse"], 32)
-            dut.state_i.value = w["state"]
-            dut.loop_ted_i.value = w["loop_ted"]
-            dut.restart_i.value = w["restart"]
-            dut.acquired_i.value = w["acquired"]
-            dut.freq_locked_i.value = w["freq_locked"]
-            # The precursor of window T is the one of its read slot. Later
-            # slots show what a write-back of the next window would leave.
-            if slot == 0:
-                pre = w["pre"]
-            else:
-                pre = [rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1))
-                       for _ in range(PAIRS)]
-            dut.pre_i.value = pack(pre, FFE_W)
-            await ReadOnly()
-
-            seen_align = [to_signed(int(dut.align_o.value) >> (ALIGN_W * p), ALIGN_W)
-                          for p in range(PAIRS)]
-            assert seen_align == model.align, (
-                f"window {T} slot {slot}: alignment {seen_align}, expected {model.align}")
-            assert int(dut.align_done_o.value) == int(model.done), (
-                f"window {T} slot {slot}: done {int(dut.align_done_o.value)}, "
-                f"expected {int(model.done)}")
-            block = int(dut.block_o.value)
-            apply = int(dut.apply_o.value)
-            later = int(dut.later_o.value)
-            for p in range(PAIRS):
-                expected = model.block(p, T)
-                assert (block >> p) & 1 == int(expected), (
-                    f"window {T} pair {p}: block {(block >> p) & 1}, expected {int(expected)}")
-                step = model.apply(p, T, w["restart"])
-                assert (apply >> p) & 1 == int(step != 0), (
-                    f"window {T} pair {p}: apply {(apply >> p) & 1}, expected {int(step != 0)}")
-                if step:
-                    assert (later >> p) & 1 == int(step > 0), (
-                        f"window {T} pair {p}: later {(later >> p) & 1}, step {step}")
-            assert int(dut.carry_o.value) == int(model.carry(T)), (
-                f"window {T}: carry {int(dut.carry_o.value)}, expected {int(model.carry(T))}")
-
-        for event in model.step(T, w):
+        for event in await drive_window(dut, T, w, model, rng, post_rng):
             counts[event] = counts.get(event, 0) + 1
         if w["restart"]:
             counts["restart"] = counts.get("restart", 0) + 1
@@ -298,5 +369,50 @@ async def random_training(dut):
 
     dut._log.info("cases: %s", counts)
     for key in ["decide_up", "decide_down", "applied", "dropped", "done", "restart",
-                "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate"]:
+                "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate",
+                "post_refused", "post_equal"]:
         assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
+
+
+# Pair 2 in the FFE state with MINUS 6 (level 1536), PLUS 20 (level 5120) and
+# DWELL 2. The old rule moved every case with a precursor of -2000.
+TAP_CASES = [
+    (-2000, -464, -1),
+    (-2000, -465, 0),
+    (-2000, -2000, 0),
+    (-2000, 3000, -1),
+    (20 * LEVEL, 3000, 1),
+]
+
+
+@cocotb.test()
+async def postcursor_cases(dut):
+    rng = random.Random(5)
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+    pair = 2
+    ctrl = {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0}
+    for pre, post, expected in TAP_CASES:
+        # Reset across clock edges, so the checkers see the cleared state
+        await FallingEdge(dut.clk)
+        dut.tb_run_i.value = 0
+        dut.rst_n.value = 0
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        model = AlignModel()
+        events = []
+        w = {"ctrl": ctrl, "state": STATE_FFE, "restart": 0, "role_master": 1, "acquired": 1,
+             "freq_locked": 1, "loop_ted": 1, "ref_pair": 0,
+             "pre": [pre if p == pair else 0 for p in range(PAIRS)],
+             "post": [post if p == pair else 0 for p in range(PAIRS)],
+             "mse": [0] * PAIRS}
+        # Four windows of asking, the move acts at the edge two windows after the decision
+        for T in range(12):
+            events += await drive_window(dut, T, w, model, rng, rng)
+        seen = to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W)
+        dut._log.info("precursor %d, postcursor %d: alignment %d, events %s",
+                      pre, post, seen, sorted(set(events)))
+        assert seen == expected, (
+            f"precursor {pre}, postcursor {post}: alignment {seen}, expected {expected}")

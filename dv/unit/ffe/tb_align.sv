@@ -17,6 +17,7 @@ module tb_align
     input logic acquired_i,
     input logic freq_locked_i,
     input logic [NumPairs-1:0][FfeW-1:0] pre_i,
+    input logic [NumPairs-1:0][FfeW-1:0] post_i,
     input logic [NumPairs-1:0][31:0] mse_i,
     output logic align_done_o,
     output logic [NumPairs-1:0][AlignW-1:0] align_o,
@@ -62,6 +63,7 @@ module tb_align
       .ted_align_acquired_i(acquired_i),
       .ted_align_freq_locked_i(freq_locked_i),
       .ffe_align_pre_i(pre_i),
+      .ffe_align_post_i(post_i),
       .mon_align_mse_i(mse_i),
       .align_all_status_o(status),
       .align_all_move_o(move)
