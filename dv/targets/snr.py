@@ -33,11 +33,14 @@ def measure(kind, length, seed, writes, settle, span, skew_percent, half_skew, z
     model = loop.make_model(kind, cfg)
     channel = make_channel(length, seed, skew_percent, half_skew, zero_skew, ppm)
     link = loop.run_link(model, kind, channel, 600_000, data_windows=settle + span + 16)
+    decisions = [(move.decided, move.pair, move.step) for move in model.aligner.decisions]
     if loop.DATA not in link.entered:
+        print(f"{length:>6.0f}m {seed:>5}  {kind}{' zero skew' if zero_skew else ''}: no data mode "
+              f"in {link.windows:,} windows, {link.seconds:.0f} s, moves (window, pair, step) "
+              f"{decisions}", flush=True)
         return None
     snr = loop.slicer_snr(link, settle, span)
     rates, _ = loop.symbol_errors(link, channel, SCORED)
-    decisions = [(move.decided, move.pair, move.step) for move in model.aligner.decisions]
     return snr, rates, link.seconds, tuple(model.aligner.align), decisions
 
 
