@@ -451,7 +451,7 @@ its value while ``PSEL`` is low.
    * - 0x0110
      - ALIGN_CTRL
      - RW
-     - 0x1014A680
+     - 0x1014A681
      - [0] ENABLE, [7:4] DWELL (the check must ask for a move in 2^DWELL
        consecutive windows), [11:8] MINUS and [20:16] PLUS (first-precursor
        levels in sixteenths of the main tap, 0 turns that direction off,

@@ -268,19 +268,19 @@ and ``L = 256`` a sixteenth of the main tap. With the fields of
 
 The condition on ``f - g`` keeps long cables from moving. On the 100 m
 channel the pulse is broad, and the FFE sharpens it with a negative tap on
-each side of the main tap whatever the alignment. Pair 3 of seed 1 settles
-with ``f`` near -1,800 and ``g`` near -1,950, past the ``MINUS`` level but
-not below its own postcursor. A pair half a symbol off cancels the next
-symbol's sample alone, so its postcursor tap stays small (``f`` near -2,000
-and ``g`` near -60 on the 1 m channel). A move by -1 of such a 100 m pair
-is not needed, because both alignments reach about the same SNR there, and
-the pair does not recover from it. The cleared precursors and the DFE start
-are far from what the new alignment needs. In the bit-exact model, pair 3 of
-seed 1 and pair 1 of seed 3 moved that way early in the NEXT state. About
-40,000 windows later their error was still 14 to 21 dB above that of the
-pairs that trained normally, and on seed 1 the start-up restarted at the
-end of the DFE state. The +1 side needs no such condition, since a sharpening filter
-never puts a precursor above the main tap.
+each side of the main tap on either alignment. Pair 3 of seed 1 settles with
+``f`` near -1,800 and ``g`` near -1,950, past ``-L * MINUS`` (-1,536 at reset)
+but not below its own postcursor. A pair half a symbol off cancels
+the next symbol's sample alone, so its postcursor tap stays small (``f``
+near -2,000 and ``g`` near -60 on the 1 m channel). Such a 100 m pair gains
+nothing from a move, because both alignments reach about the same SNR, and
+it does not recover from one, because the cleared precursors and the DFE
+start are far from what the new alignment needs. Without the condition,
+pair 3 of seed 1 and pair 1 of seed 3 moved by -1 early in the NEXT state in
+the bit-exact model. About 40,000 windows later their error was still 14 to
+21 dB above that of the pairs that trained normally, and on seed 1 the start-up
+restarted at the end of the DFE state. The +1 side needs no such condition,
+since a sharpening filter never puts a precursor above the main tap.
 
 The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
 ``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the
@@ -299,11 +299,9 @@ the dwell give the hysteresis. A move by -1 leaves 0 in tap ``M - 1``, and a
 move by +1 leaves the old tap ``M - 2`` there, so the check asks again only
 once the LMS engine has driven the precursor past a level once more.
 
-``ENABLE`` resets to 0. On the 100 m channel of seed 1 the check moved pair 3,
-whose pulse needs no move, by -1 in the NEXT state, and the pair never
-trained again (``startup_100m.py`` with ``ENABLE`` set), so software turns
-the check on where pairs can sit about half a symbol apart. We have not yet
-found a rule that tells such a 100 m pair from a half-symbol one.
+``ENABLE`` resets to 1, since real pairs can differ in delay by any fraction
+of a symbol and the receiver must find the better alignment without
+software.
 
 The MSE condition lets the pair train on its present alignment first. Right
 after a move by -1 the gain loop raises the gain faster than DFE tap 1 can

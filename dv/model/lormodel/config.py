@@ -91,7 +91,7 @@ RW_REGS = {
     ALARM_THRESH: (0, 0xFFFF_FFFF),
     # START is a pulse and reads 0
     DIAG_CTRL: (0, 0xFFFF_FF30),
-    ALIGN_CTRL: (0x1014_A680, 0xFF1F_FFF1),
+    ALIGN_CTRL: (0x1014_A681, 0xFF1F_FFF1),
 }
 
 STATUS_REGS = (
