@@ -228,7 +228,7 @@ module lor_csr
       RegMseThreshNext: return 32'd8;
       RegMseThreshDfe: return 32'd8;
       RegMseThreshData: return 32'd1024;
-      RegAlignCtrl: return 32'h1014_A680;
+      RegAlignCtrl: return 32'h1014_A681;
       default: return '0;
     endcase
   endfunction

@@ -105,7 +105,7 @@
 #define LOR_DIAG_AMPLITUDE_RESET      0x00000000u
 #define LOR_DIAG_DISTANCE_RESET       0x00000000u
 #define LOR_ALIGN_RESET               0x00000000u
-#define LOR_ALIGN_CTRL_RESET          0x1014A680u
+#define LOR_ALIGN_CTRL_RESET          0x1014A681u
 #define LOR_TED_GEAR_RESET            0x20000602u
 #define LOR_TED_FREQ_RESET            0x00002000u
 

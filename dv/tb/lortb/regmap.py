@@ -75,7 +75,7 @@ REGISTERS = [
     Register("DIAG_AMPLITUDE", 0x0104, "RO", 0),
     Register("DIAG_DISTANCE", 0x0108, "RO", 0),
     Register("ALIGN", 0x010C, "RO", 0),
-    Register("ALIGN_CTRL", 0x0110, "RW", 0x1014_A680, 0xFF1F_FFF1),
+    Register("ALIGN_CTRL", 0x0110, "RW", 0x1014_A681, 0xFF1F_FFF1),
     Register("TED_GEAR", 0x0114, "RW", 0x2000_0602, 0xFFFF_1F1F),
     Register("TED_FREQ", 0x0118, "RW", 0x0000_2000, 0x0000_FFFF),
 ]

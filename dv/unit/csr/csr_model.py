@@ -43,7 +43,7 @@ RW_REGS = {
     0x00DC: (0x800F_FFFF, 0),                 # ALARM_CTRL
     0x00E0: (0xFFFF_FFFF, 0),                 # ALARM_THRESH
     0x00E4: (0xFFFF_FF30, 0),                 # DIAG_CTRL, START reads 0
-    0x0110: (0xFF1F_FFF1, 0x1014_A680),       # ALIGN_CTRL
+    0x0110: (0xFF1F_FFF1, 0x1014_A681),       # ALIGN_CTRL
     0x0114: (0xFFFF_1F1F, 0x2000_0602),       # TED_GEAR
     0x0118: (0x0000_FFFF, 0x0000_2000),       # TED_FREQ
 }
