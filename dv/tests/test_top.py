@@ -75,6 +75,10 @@ def test_align_depths():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_depths")
 
 
+def test_align_short():
+    run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_short")
+
+
 @pytest.mark.slow
 @pytest.mark.parametrize("case", [
     pytest.param("pair_skew_link", marks=pytest.mark.xfail(
