@@ -69,7 +69,7 @@ def test_modulo_wrap():
     run_top("top_link", "lor_reduced.f", "top_reduced", testcase="modulo_wrap")
 
 
-# About 84,000 windows, an hour of simulation on the shared machine
+# About 83,300 windows, 14 to 22 minutes on the shared machine
 @pytest.mark.slow
 def test_align_depths():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_depths")
