@@ -77,9 +77,7 @@ def test_align_depths():
 
 @pytest.mark.slow
 @pytest.mark.parametrize("case", [
-    pytest.param("pair_skew_link", marks=pytest.mark.xfail(
-        reason="half-symbol pairs do not move with the reset ALIGN_CTRL in a 20,000-window "
-        "FFE phase and lose the partner", strict=False)),
+    "pair_skew_link",
     pytest.param("quiet_after_drift_link", marks=pytest.mark.xfail(
         reason="pair 0's MSE after the refresh is 2.7 times its level before the quiet, "
         "also on the design before the frequency acquisition", strict=False)),

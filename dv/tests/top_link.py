@@ -2,6 +2,7 @@
 
 import cocotb
 import numpy as np
+from lorchan import cable
 from lortb import ChannelSource, LorTest, regmap, run_uvm_test
 from top_common import FFE_MAIN_TAP, LAT_OUT, STATE_NAMES, check, program, wait_state
 
@@ -23,8 +24,49 @@ WORKING_STARTUP = {"DURATION_AGC": 2048, "DURATION_ECHO": 20000, "DURATION_FFE":
                    "DURATION_NEXT": 10000, "DURATION_DFE": 20000, "TED_FREQ": 0,
                    "TED_GEAR": 0}
 
+# Alignment check of pair_skew_link: ENABLE 1, DWELL 8, MINUS 1, LEVEL 0, PLUS 20 and
+# SETTLE 1. In this FFE phase the reference loop is released about 9,300 windows in,
+# after one hold step. On their first alignment the half-symbol pairs then reach a
+# precursor of only -0.34 of the main tap and an MSE of 5,500 at best before the DFE
+# phase, so the reset MINUS of 6 and LEVEL of 10 never let the check ask. MINUS 1 asks
+# from -1/16 of the main tap and LEVEL 0 drops the MSE condition. With 256 windows of
+# settle time and the reset dwell the pairs move about 500 windows after the release,
+# which leaves them 10,000 windows of the FFE phase to train on the new alignment.
+# PLUS keeps its reset value, since a pair on its better alignment keeps the precursor
+# small. Whether every moved pair trains again depends on the noise and symbols it
+# meets. In the model the link held with this bench's start (AGC from window 7) and with
+# the start 7 and 15 windows later, and one pair was lost with the start 6 windows
+# earlier or 34 and 94 windows later.
+ALIGN_CTRL = 0x01140181
+
 # A working link decides at least this share of the partner's levels right
 MIN_CORRECT = 0.99
+
+
+def pulse_samples(channel, pair, theta, word=0):
+    """Far-end pulse of one pair at sampling phase `theta` (UI) in ADC word `word`, one
+    sample per symbol of age, the age of its largest sample and that sample's symbol."""
+    position = np.array([channel._partner_position(word, theta, pair)])
+    whole, rows = channel._far_rows(position, pair)
+    peak = int(np.argmax(np.abs(rows[0])))
+    return rows[0], peak, int(whole[0]) + cable.LEAD_SYMBOLS - peak
+
+
+def training_phase_depths(channel, ref_pair):
+    """SKEW depths at the phase on which the reference pair trains.
+
+    While the reference pair cannot train the timing hold flips the phase by half a
+    symbol, and it cannot train where the sample before its largest one, the pinned
+    precursor, holds a large part of the cursor. Of the two phases we take the one
+    with the smaller pinned precursor.
+    """
+    def precursor(theta):
+        row, peak, _ = pulse_samples(channel, ref_pair, theta)
+        return abs(row[peak - 1] / row[peak])
+
+    theta = min((0.0, 0.5), key=precursor)
+    first = [pulse_samples(channel, pair, theta)[2] for pair in range(4)]
+    return [symbol - min(first) for symbol in first]
 
 
 class LinkWatch:
@@ -115,13 +157,16 @@ class PairSkewStartup(LinkTest):
     seed = 4
     options = {"pair_delay": (0.0, 2.5, 0.5, 1.5)}
 
+    def depths(self, env):
+        return env.run.source.deskew()
+
     async def body(self):
         env = self.env
         await env.start_bench()
         self.watch = LinkWatch(env)
 
         # Depths that put one partner symbol on every lane, written while idle
-        depths = env.run.source.deskew()
+        depths = self.depths(env)
         self.results["SKEW depths"] = depths
         await program(env, {**self.startup,
                             "SKEW": sum(depth << (4 * p) for p, depth in enumerate(depths))})
@@ -141,7 +186,10 @@ class PairSkewLink(PairSkewStartup):
 
     length = 1
     seed = 1
-    startup = WORKING_STARTUP
+    startup = {**WORKING_STARTUP, "ALIGN_CTRL": ALIGN_CTRL}
+
+    def depths(self, env):
+        return training_phase_depths(env.run.source.channel, self.ref_pair)
 
     async def body(self):
         await super().body()
