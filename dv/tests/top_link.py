@@ -34,9 +34,9 @@ WORKING_STARTUP = {"DURATION_AGC": 2048, "DURATION_ECHO": 20000, "DURATION_FFE":
 # which leaves them 10,000 windows of the FFE phase to train on the new alignment.
 # PLUS keeps its reset value, since a pair on its better alignment keeps the precursor
 # small. Whether every moved pair trains again depends on the noise and symbols it
-# meets. In the model the link held with this bench's start (AGC from window 7) and with
-# the start 7 and 15 windows later, and one pair was lost with the start 6 windows
-# earlier or 34 and 94 windows later.
+# meets. With this bench's start (AGC from window 7) the link holds, with pair 2 right
+# at the 99 % limit. In the model it also held with the start 7 and 15 windows later,
+# and one pair was lost with the start 6 windows earlier or 34 and 94 windows later.
 ALIGN_CTRL = 0x01140181
 
 # A working link decides at least this share of the partner's levels right
