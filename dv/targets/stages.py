@@ -8,11 +8,13 @@ import time
 import numpy as np
 
 import closedloop as loop
+from lormodel.lms import GROUPS, gain_exponents
 from lormodel.slicer import DFE_FRACTION
 from lormodel.slots import FFE_MAIN
 
 PAIRS = 4
 STATE_NAMES = ("idle", "AGC", "echo", "FFE", "NEXT", "DFE", "export", "data")
+DFE_STATE = STATE_NAMES.index("DFE")
 # Index recorded after window T, old enough that both models have sliced it
 LAG = 12
 SPAN = 2_000
@@ -205,6 +207,27 @@ def coefficient_table(record, fixed_regs, real_taps, first, last):
     for name, power in rows.items():
         print(f"  {name:>10}: " + " ".join(f"{db(value):6.1f}" for value in power))
 
+    # A difference of one sign over a whole group is a drift, not gradient noise
+    tail_stated = REGISTER_LSB["ec_tail"] * 2 ** 8
+    drift = {"echo tail": (echo[:, 32:] - real_taps["echo"][:, 32:]).mean(axis=1) / tail_stated,
+             "NEXT": near.reshape(PAIRS, -1).mean(axis=1) / (REGISTER_LSB["next"] * 2 ** 8)}
+    print("  mean difference in stated LSBs: " + ", ".join(
+        f"{name} " + " ".join(f"{value:+.2f}" for value in values) for name, values in drift.items()))
+
+
+def canceller_shifts(cfg, state, gain):
+    """Step shift mu_p of the echo head, echo tail and NEXT groups per pair in a state."""
+    exponent = gain_exponents(np.floor(gain * 2 ** 8).astype(np.int64))
+    shifts = []
+    for number, name in enumerate(GROUPS[:3]):
+        group = cfg.groups[number]
+        if state < group.start or group.freeze:
+            shifts.append(f"{name} off")
+            continue
+        mu = group.mu_acquire if state == group.start else group.mu_track
+        shifts.append(f"{name} " + " ".join(str(int(np.clip(mu + x, 0, 31))) for x in exponent))
+    return ", ".join(shifts)
+
 
 def switch_rise(record, dfe_start, data_start, last):
     """Error power of both models at the end of the DFE state and in data mode."""
@@ -240,6 +263,7 @@ def main():
         parser.error("--zero-skew and --half-skew exclude each other")
 
     record, entered, coefficients, last, channel = run(args)
+    settings = loop.make_config(loop.parse_writes(args.writes)).settings()
     print(f"{args.length:g} m, seed {args.seed}, {last} windows, precoder taps from the "
           f"{'bit-exact' if args.precoder == 'fixed' else 'double-precision'} model")
     print("The double-precision model runs on the bit-exact model's ADC words, so both see "
@@ -254,6 +278,9 @@ def main():
         if stop - first < 64:
             continue
         stage_table(record, first, stop, f"{STATE_NAMES[state]} state")
+        gain = record.values[STAGES.index("gain"), 0][:, stop - 1]
+        print("  canceller step shifts of the bit-exact model per pair: "
+              + canceller_shifts(settings, state, gain))
         key = next((s for s, w in states if w == end), "end")
         fixed_regs, real_taps = coefficients[key]
         quantization_table(record, first, stop, fixed_regs["ffe"])
@@ -263,7 +290,7 @@ def main():
     if loop.DATA not in entered:
         print("no data mode")
         return 1
-    switch_rise(record, entered[loop.DFE], entered[loop.DATA], last)
+    switch_rise(record, entered[DFE_STATE], entered[loop.DATA], last)
     first = entered[loop.DATA] + args.data_windows // 2
     stop = last - LAG
     snr = []
