@@ -14,7 +14,7 @@ module lor_canc_acc
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [SlotW-1:0] slot_i,
+    input logic [SlotsPerSym-1:0] slot_onehot_i,
     input logic win_edge_i,
     input logic valid_i,
     input logic [InW-1:0] sum_i,
@@ -28,7 +28,7 @@ module lor_canc_acc
   logic [AccW-1:0] acc_q;
   logic filled_q;
 
-  assign first = (slot_i == SlotW'(FirstSlot));
+  assign first = slot_onehot_i[FirstSlot];
   assign term  = AccW'($signed(sum_i));
 
   // Three-slot sum. The accumulator has no reset and valid_i stays off its

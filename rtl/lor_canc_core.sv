@@ -88,6 +88,48 @@ module lor_canc_core
   logic [NumLanes-1:0][CoefW-1:0] lane_coef;
   logic [NumRows-1:0][SlotSumW-1:0] rows;
 
+  // Slot copies. The slot counter cannot drive the selects of every lane in
+  // one cycle, so each group of lanes and the accumulator take a one-hot slot
+  // from a register of their own. It is loaded from the next slot and resets
+  // to slot 0 like the counter, so it follows tb_i.slot cycle for cycle. keep
+  // stops synthesis from merging the copies back into one.
+  localparam int unsigned CopyLanes = 4;
+  localparam int unsigned NumCopies = (NumLanes + CopyLanes - 1) / CopyLanes;
+  localparam logic [SlotsPerSym-1:0] SlotZeroOnehot = SlotsPerSym'(1);
+
+  logic [SlotW-1:0] slot_next;
+  logic [SlotsPerSym-1:0] slot_onehot_next;
+  logic [NumCopies-1:0][SlotsPerSym-1:0] lane_slot_q;
+  logic [SlotsPerSym-1:0] acc_slot_q;
+
+  assign slot_next = (tb_i.slot == SlotW'(SlotsPerSym - 1)) ? '0 : tb_i.slot + 1'b1;
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerSym; s++) begin
+      slot_onehot_next[s] = slot_next == SlotW'(s);
+    end
+  end
+
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : gen_slot_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_slot_q[copy] <= SlotZeroOnehot;
+      end else begin
+        lane_slot_q[copy] <= slot_onehot_next;
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_slot_q <= SlotZeroOnehot;
+    end else begin
+      acc_slot_q <= slot_onehot_next;
+    end
+  end
+
   assign rows[NumRows-1] = SlotSumW'(row_constant());
 
   // Multiply lanes
@@ -124,7 +166,7 @@ module lor_canc_core
     ) u_lane (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .slot_i(tb_i.slot),
+        .slot_onehot_i(lane_slot_q[lane/CopyLanes]),
         .tx_i(lane_tx),
         .wen_i(lane_wen),
         .wdata_i(lms_coef_i[LmsLane]),
@@ -184,7 +226,7 @@ module lor_canc_core
   ) u_acc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .slot_i(tb_i.slot),
+      .slot_onehot_i(acc_slot_q),
       .win_edge_i(tb_i.win_edge),
       .valid_i(valid_q[PipeDepth-1]),
       .sum_i(slot_sum),

@@ -19,7 +19,7 @@ module lor_canc_lane
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [SlotW-1:0] slot_i,
+    input logic [SlotsPerSym-1:0] slot_onehot_i,
     input logic [SlotsPerSym-1:0][TxW-1:0] tx_i,
     input logic wen_i,
     // The engine saturates every write to the register width, so the bits
@@ -50,7 +50,7 @@ module lor_canc_lane
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           coef_q <= '0;
-        end else if (wen_i && (slot_i == SlotW'(s))) begin
+        end else if (wen_i && slot_onehot_i[s]) begin
           coef_q <= wdata_i[RegW-1:0];
         end
       end
@@ -78,11 +78,9 @@ module lor_canc_lane
     mul_tx   = '0;
     coef_o   = '0;
     for (int s = 0; s < SlotsPerSym; s++) begin
-      if (slot_i == SlotW'(s)) begin
-        mul_coef = tap_stated[s];
-        mul_tx   = tx_i[s];
-        coef_o   = tap_full[s];
-      end
+      mul_coef = mul_coef | (tap_stated[s] & {MulW{slot_onehot_i[s]}});
+      mul_tx   = mul_tx | (tx_i[s] & {TxW{slot_onehot_i[s]}});
+      coef_o   = coef_o | (tap_full[s] & {CoefW{slot_onehot_i[s]}});
     end
   end
 

@@ -101,6 +101,18 @@ module lor_canc_chk
     end
   end
 
+  // Slot decode, which the one-hot slot copies of the lanes and the
+  // accumulator must equal in every cycle
+  logic [SlotsPerSym-1:0] slot_onehot;
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerSym; s++) slot_onehot[s] = tb_i.slot == SlotW'(s);
+  end
+
+  a_acc_slot :
+  assert property (@(posedge clk_i) disable iff (in_reset) u_acc.slot_onehot_i == slot_onehot)
+  else $error("%m: accumulator slot %b, slot %0d", u_acc.slot_onehot_i, tb_i.slot);
+
   // Tap registers and lane products
   longint full_reg [NumLanes] [SlotsPerSym];
   longint lane_prod[NumLanes];
@@ -130,6 +142,11 @@ module lor_canc_chk
         assign full_reg[lane][s] = 0;
       end
     end
+
+    a_lane_slot :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        gen_lane[lane].u_lane.slot_onehot_i == slot_onehot)
+    else $error("%m: lane slot %b, slot %0d", gen_lane[lane].u_lane.slot_onehot_i, tb_i.slot);
 
     // Exact product of the current slot, in lane units and in head LSBs
     always_comb begin
