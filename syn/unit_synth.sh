@@ -29,6 +29,12 @@ abc_target_ps=1250
 abc_script="strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-D,$abc_target_ps;&put"
 abc_script+=";buffer,-N,16;upsize,-D,$abc_target_ps;dnsize,-D,$abc_target_ps;stime,-p"
 dont_use='-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*'
+# ABC takes every input port and register output as driven by a BUFx2, as in
+# the OpenROAD flow. Without it the fan-out of a register is never buffered.
+cat >"$out/abc.constr" <<CONSTR
+set_driving_cell BUFx2_ASAP7_75t_R
+set_load 3.898
+CONSTR
 
 # Every design file is read and --top picks the unit, so submodules of any
 # unit are found without a list per unit
@@ -39,7 +45,7 @@ read_slang ${SYN_DEFINES:-} --top $unit $(for s in "${sources[@]}"; do printf '%
 hierarchy -top $unit
 synth -top $unit -flatten
 dfflibmap -liberty $seq_lib $dont_use
-abc $lib_args $dont_use -script +$abc_script
+abc $lib_args $dont_use -constr $out/abc.constr -script +$abc_script
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
