@@ -69,17 +69,19 @@ def test_modulo_wrap():
     run_top("top_link", "lor_reduced.f", "top_reduced", testcase="modulo_wrap")
 
 
-# About 84,000 windows, an hour of simulation on the shared machine
+# About 83,300 windows, 14 to 22 minutes on the shared machine
 @pytest.mark.slow
 def test_align_depths():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_depths")
 
 
+def test_align_short():
+    run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_short")
+
+
 @pytest.mark.slow
 @pytest.mark.parametrize("case", [
-    pytest.param("pair_skew_link", marks=pytest.mark.xfail(
-        reason="half-symbol pairs do not move with the reset ALIGN_CTRL in a 20,000-window "
-        "FFE phase and lose the partner", strict=False)),
+    "pair_skew_link",
     pytest.param("quiet_after_drift_link", marks=pytest.mark.xfail(
         reason="pair 0's MSE after the refresh is 2.7 times its level before the quiet, "
         "also on the design before the frequency acquisition", strict=False)),
