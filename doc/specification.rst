@@ -266,21 +266,21 @@ and ``L = 256`` a sixteenth of the main tap. With the fields of
 * else ``delta = +1`` when ``PLUS != 0``, ``f >= L * PLUS`` and ``a_p < 1``,
 * else none.
 
-The condition on ``f - g`` keeps long cables from moving. On the 100 m
-channel the pulse is broad, and the FFE sharpens it with a negative tap on
-each side of the main tap on either alignment. Pair 3 of seed 1 settles with
-``f`` near -1,800 and ``g`` near -1,950, past ``-L * MINUS`` (-1,536 at reset)
-but not below its own postcursor. A pair half a symbol off cancels
-the next symbol's sample alone, so its postcursor tap stays small (``f``
-near -2,000 and ``g`` near -60 on the 1 m channel). Such a 100 m pair gains
-nothing from a move, because both alignments reach about the same SNR, and
-it does not recover from one, because the cleared precursors and the DFE
-start are far from what the new alignment needs. Without the condition,
-pair 3 of seed 1 and pair 1 of seed 3 moved by -1 early in the NEXT state in
-the bit-exact model. About 40,000 windows later their error was still 14 to
-21 dB above that of the pairs that trained normally, and on seed 1 the start-up
-restarted at the end of the DFE state. The +1 side needs no such condition,
-since a sharpening filter never puts a precursor above the main tap.
+The condition on ``f - g`` keeps long cables from moving. On the 100 m channel
+the pulse is broad, and the FFE sharpens it with a negative tap on each side
+of the main tap. Pair 3 of seed 1 settles with ``f`` near -1,800 and ``g``
+near -1,950, past ``-L * MINUS`` (-1,536 at reset) but not below its own
+postcursor. A pair half a symbol off cancels the next symbol's sample alone,
+so its postcursor tap stays small (``f`` near -2,000 and ``g`` near -60 on the
+1 m channel). Such a 100 m pair gains little from a move, because the bounds
+of its two alignments lie within about 1 dB, and it does not recover from one,
+because the cleared precursors and the DFE start are far from what the new
+alignment needs. Without the condition, pair 3 of seed 1 and pair 1 of seed 3
+moved by -1 early in the NEXT state in the bit-exact model. About 40,000
+windows later their error was still 14 to 21 dB above that of the pairs that
+trained normally, and on seed 1 the start-up restarted at the end of the DFE
+state. The +1 side needs no such condition, since a sharpening filter never
+puts a precursor above the main tap.
 
 The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
 ``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the
