@@ -484,16 +484,20 @@ shifts and ``c`` the full register:
      - New register
    * - Echo tap ``j`` of pair ``p``
      - ``t_p(T - 15 - o_line[T] - j)``
-     - ``c + rnd(e t, mu_p) - L(c)``
+     - ``c + rs(e t, mu_p) - L(c)``
    * - NEXT tap ``j``, victim ``p``, aggressor ``a``
      - ``t_a(T - 15 - o_line[T] - j)``
-     - ``c + rnd(e t, mu_p) - L(c)``
+     - ``c + rs(e t, mu_p) - L(c)``
    * - FFE tap ``k`` of pair ``p``
      - ``xf_p(T - 9 - k)``
-     - ``c - rnd(e xf, mu) - L(c)``
+     - ``c - rs(e xf, mu) - L(c)``
    * - DFE tap ``k`` of pair ``p``
      - ``a_p(T - 9 - k)``
-     - ``c + rnd(4 e a, mu) - L(c)``
+     - ``c + rs(4 e a, mu) - L(c)``
+
+Every step rounds halves away from zero, because the +/-256 training words put
+``e t / 2^mu_p`` on exact halves once ``mu_p >= 9``, and rounding those halves
+up would push every tap up whatever the sign of its gradient.
 
 ``L(c) = tz(c, lambda)`` when ``lambda > 0`` and 0 when ``lambda = 0``. The
 result is saturated to the register width (stated width plus 8). A canceller

@@ -38,22 +38,42 @@ module lor_lms_update
   localparam int unsigned SumW = CoefW + 1;
 
   // Resolved product
-  // rnd(v, mu) is floor(v / 2^mu) plus bit mu-1 of v. One shift of v with a
-  // zero below it gives both, the floor above and that bit at the bottom, and
-  // every mu from ProdW up leaves only copies of the sign. The bit rides into
+  // rs(v, mu) is floor(v / 2^mu) plus a round bit, which is bit mu-1 of v
+  // except on an exact negative half, where it is 0. One shift of v with a
+  // zero below it gives the floor above and bit mu-1 at the bottom, and every
+  // mu from ProdW up leaves only copies of the sign. The round bit rides into
   // the stage 3 add as its carry-in, so no bias add sits in front of the
-  // shift. For the FFE, -rnd(v, mu) is ~floor(v / 2^mu) plus the inverted bit.
+  // shift. For the FFE, -rs(v, mu) is ~floor(v / 2^mu) plus the inverted bit.
   logic signed [ProdW-1:0] product;
   logic signed [ProdW:0] product_shifted;
   logic [ProdW-1:0] step;
+  logic step_round;
   logic step_carry;
 
   assign product = sum_i + carry_i;
 
+  // Bits below mu-1
+  // We test them on the sum and carry words rather than on the product, so
+  // the test runs beside the product add instead of after it. Bit i of the
+  // resolved sum is nonzero, given zeros below it, exactly when sum ^ carry
+  // differs from sum | carry one bit down.
+  logic [ProdW:0] below_mu;
+  logic [ProdW-1:0] round_mask;
+  logic [ProdW-1:0] low_nonzero;
+  logic sticky;
+
+  always_comb begin
+    below_mu = ~({(ProdW + 1) {1'b1}} << mu_i);
+    round_mask = below_mu[ProdW:1];
+    low_nonzero = (sum_i ^ carry_i) ^ {sum_i[ProdW-2:0] | carry_i[ProdW-2:0], 1'b0};
+    sticky = |(low_nonzero & round_mask);
+  end
+
   always_comb begin
     product_shifted = $signed({product, 1'b0}) >>> mu_i;
     step = negate_i ? ~product_shifted[ProdW:1] : product_shifted[ProdW:1];
-    step_carry = negate_i ^ product_shifted[0];
+    step_round = product_shifted[0] & (~product[ProdW-1] | sticky);
+    step_carry = negate_i ^ step_round;
   end
 
   // Leak toward zero

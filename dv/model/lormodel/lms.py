@@ -134,7 +134,9 @@ def update(plan, flat, error, table, shift, leak, regressor, exponent=None):
     if exponent is not None:
         canceller = plan.group < GROUPS.index("ffe")
         mu = np.clip(mu + np.where(canceller, exponent[plan.pair], 0), 0, 31)
-    step = (error[plan.pair] * regressor + ((1 << mu) >> 1)) >> mu
+    # rs: halves round away from zero, and mu = 0 adds nothing
+    product = error[plan.pair] * regressor
+    step = (product + ((1 << mu) >> 1) - ((product < 0) & (mu > 0))) >> mu
     new = old + plan.sign * step
     if leak.any():
         # A shift of 63 clears every int64 magnitude, which is a leak of 0

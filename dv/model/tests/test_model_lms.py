@@ -1,6 +1,9 @@
+from types import SimpleNamespace
+
 import numpy as np
 import pytest
 
+from lormodel import lms
 from model_drive import Run, short_config
 
 AGGRESSORS = [a for p in range(4) for a in range(4) if a != p]
@@ -27,9 +30,11 @@ def group_word(mu_acquire, mu_track, leak, start, freeze=False):
     return mu_acquire | mu_track << 8 | leak << 16 | start << 24 | int(freeze) << 31
 
 
-def rnd(v, s):
-    s = np.asarray(s)
-    return np.where(s == 0, v, (v + ((1 << s) >> 1)) >> s)
+def rs(v, s):
+    """Round half away from zero, as |v| / 2^s rounded half up with v's sign."""
+    v, s = np.broadcast_arrays(np.asarray(v), np.asarray(s))
+    magnitude = (np.abs(v) + ((1 << s) >> 1)) >> s
+    return np.where(v < 0, -magnitude, magnitude)
 
 
 def exponent(g):
@@ -117,6 +122,7 @@ def test_partial_update_bit_exact(reduced):
         return np.where(window >= 0, a_hist[np.maximum(window, 0)].T, 1)
 
     counts = {name: 0 for name in GROUPS}
+    halves = {name: 0 for name in GROUPS}
     for T in range(1, len(states) - 2):
         state = states[T]
         e = np.array(run.streams["e"][T])
@@ -133,37 +139,43 @@ def test_partial_update_bit_exact(reduced):
                 taps = np.nonzero(echo_phase[:head] == T % 4)[0]
                 reg = np.array([tx_at(p, T - AGE - AHEAD - taps) for p in range(4)])
                 mask = np.repeat(q[:, None], len(taps), axis=1)
-                step = rnd(e[:, None] * reg, mu)
+                product = e[:, None] * reg
             elif name == "ec_tail":
                 taps = np.nonzero(echo_phase[head:] == T % 4)[0]
                 reg = np.array([tx_at(p, T - AGE - AHEAD - head - taps) for p in range(4)])
                 mask = np.repeat(q[:, None], len(taps), axis=1)
-                step = rnd(e[:, None] * reg, mu)
+                product = e[:, None] * reg
             elif name == "next":
                 taps = np.nonzero(next_phase == T % 4)[0]
                 reg = np.array([tx_at(AGGRESSORS[k], T - AGE - AHEAD - taps) for k in range(12)])
                 mask = np.repeat(q[VICTIMS][:, None], len(taps), axis=1)
-                step = rnd(e[VICTIMS][:, None] * reg, mu)
+                product = e[VICTIMS][:, None] * reg
             elif name == "ffe":
                 taps = np.nonzero((ffe_phase == T % 4) & (np.arange(16) != MAIN))[0]
                 reg = xf_at(T - 9 - taps)
                 mask = np.repeat(q[:, None], len(taps), axis=1)
                 mask[ref_pair, taps == PRECURSOR] = False
-                step = -rnd(e[:, None] * reg, mu)
+                product = e[:, None] * reg
             else:
                 taps = np.nonzero(dfe_phase == T % 4)[0]
                 # The DFE regressor is 4 a, for taps with two fraction bits
                 reg = 4 * a_at(T - 9 - (taps + 1))
                 mask = np.repeat(q[:, None], len(taps), axis=1)
-                step = rnd(e[:, None] * reg, mu)
+                product = e[:, None] * reg
+            step = (-1 if name == "ffe" else 1) * rs(product, mu)
             lk = tz(c[:, taps], leak) if leak else 0
             new = sat(c[:, taps] + step - lk, WIDTHS[name])
             expected = np.where(mask & enabled, new, c[:, taps])
+            half = (product % (1 << mu) == (1 << mu) >> 1) & (mu > 0) & mask & enabled
+            halves[name] += int(np.count_nonzero(half & (product < 0)))
             assert np.array_equal(after[name][:, taps], expected), (T, name)
             assert np.array_equal(visible[name][:, taps], c[:, taps]), (T, name)
             counts[name] += int(np.count_nonzero(expected != c[:, taps]))
     # every group was really updated, and fixed taps never moved
     assert all(counts[name] > 50 for name in GROUPS), counts
+    # Negative exact halves, where rounding away from zero differs from half
+    # up. The DFE adapts only at its acquisition shift of 0 here, which has none.
+    assert all(halves[name] > 0 for name in GROUPS if name != "dfe"), halves
     ffe_all = np.array([c["ffe"] for c in coef])
     assert np.all(ffe_all[:, :, MAIN] == 4096 << 8)
     assert np.all(ffe_all[:, ref_pair, PRECURSOR] == 0)
@@ -183,3 +195,57 @@ def test_frozen_group_untouched():
 def test_export_dfe_is_stated_taps():
     run, _ = lms_run(False, count=60)
     assert np.array_equal(run.model.export_dfe(), run.model.coefficients(landed=True)["dfe"] >> 8)
+
+
+def step_plan(groups):
+    """One tap per case, each with its own error pair."""
+    count = len(groups)
+    group = np.array([lms.GROUPS.index(g) for g in groups], dtype=np.int64)
+    return SimpleNamespace(
+        key=np.arange(count), index=np.arange(count), pair=np.arange(count), group=group,
+        sign=np.where(group == lms.GROUPS.index("ffe"), -1, 1),
+        high=np.full(count, 1 << 40), low=np.full(count, -(1 << 40)))
+
+
+def model_steps(products, regressors, mu):
+    """Register changes of the model's update from zero, echo head and FFE taps."""
+    count = len(products)
+    plan = step_plan(["ec_head"] * count + ["ffe"] * count)
+    error = np.concatenate([products, products])
+    regressor = np.concatenate([regressors, regressors])
+    flat = np.zeros(2 * count, dtype=np.int64)
+    table = np.ones(2 * count, dtype=bool)
+    shift = np.full(len(lms.GROUPS), mu, dtype=np.int64)
+    leak = np.zeros(len(lms.GROUPS), dtype=np.int64)
+    new = lms.update(plan, flat, error, table, shift, leak, regressor)
+    return new[:count], new[count:]
+
+
+@pytest.mark.parametrize("mu", range(32))
+def test_step_rounds_half_away_from_zero(mu):
+    limit = 1 << 25
+    products = np.arange(-4096, 4097, dtype=np.int64)
+    if mu > 0:
+        # every exact half and its neighbours, of both signs, up to the lane's range
+        whole = np.arange(-(limit >> mu), (limit >> mu) + 1, max(1, (limit >> mu) // 2000))
+        halves = (whole << mu) + (1 << (mu - 1))
+        products = np.concatenate([products, halves - 1, halves, halves + 1])
+    products = products[np.abs(products) <= limit]
+    kept, negated = model_steps(products, np.ones_like(products), mu)
+    assert np.array_equal(kept, rs(products, mu))
+    assert np.array_equal(negated, -rs(products, mu))
+
+
+def test_training_halves():
+    # e t / 2^9 with t = +/-256 is e / 2 on an exact half for odd e, and rounds
+    # to (e + 1) / 2 in magnitude with the sign of e t
+    error = np.array([1, -1, 1, -1, 3, -3, 5, 0], dtype=np.int64)
+    tx = np.array([256, 256, -256, -256, 256, 256, -256, 256], dtype=np.int64)
+    kept, negated = model_steps(error, tx, 9)
+    assert kept.tolist() == [1, -1, -1, 1, 2, -2, -3, 0]
+    assert negated.tolist() == [-1, 1, 1, -1, -2, 2, 3, 0]
+    # the Notation examples, and mu = 0 passing the product through
+    kept, _ = model_steps(np.array([-6, -5, 6, -7]), np.ones(4, dtype=np.int64), 2)
+    assert kept.tolist() == [-2, -1, 2, -2]
+    kept, _ = model_steps(np.array([-3, 3]), np.ones(2, dtype=np.int64), 0)
+    assert kept.tolist() == [-3, 3]

@@ -45,8 +45,9 @@ def configure(size):
 configure("reduced")
 
 
-def rnd(value, shift):
-    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+def rs(value, shift):
+    """Round half away from zero."""
+    return value if shift == 0 else (value + (1 << (shift - 1)) - (value < 0)) >> shift
 
 
 def tz(value, shift):
@@ -63,7 +64,7 @@ def leak(coef, shift):
 
 def update(group, coef, err, regressor, mu, lam):
     """New register of one tap. regressor is t, xf or 4 a for the DFE."""
-    step = rnd(err * regressor, mu)
+    step = rs(err * regressor, mu)
     if group == "ffe":
         step = -step
     return sat(coef + step - leak(coef, lam), REG_WIDTH[group])

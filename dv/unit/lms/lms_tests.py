@@ -238,11 +238,13 @@ class Bench:
         if mu > 0 and product % (1 << mu) == 1 << (mu - 1):
             self.stats["half_pos" if product > 0 else "half_neg"] += 1
             self.stats[f"half_{tap.group}"] += 1
+            if product < 0:
+                self.stats[f"half_neg_{tap.group}"] += 1
         if lam > 0 and coef < 0 and coef % (1 << lam):
             self.stats["leak_neg_inexact"] += 1
         if lam > 0 and coef > 0 and coef >> lam:
             self.stats["leak_pos"] += 1
-        step = m.rnd(product, mu)
+        step = m.rs(product, mu)
         raw = coef + (-step if tap.group == "ffe" else step) - m.leak(coef, lam)
         if raw > (1 << (width - 1)) - 1:
             self.stats[f"sat_hi_{tap.group}"] += 1
@@ -462,7 +464,8 @@ async def random_updates(dut):
     bench = Bench(dut, Scenario(), seed=1)
     await bench.run()
     bench.require("half_pos", "half_neg", "half_dfe", "leak_neg_inexact", "leak_pos",
-                  "skip_disabled", "skip_qualify", "fixed")
+                  "skip_disabled", "skip_qualify", "fixed",
+                  *[f"half_neg_{group}" for group in m.GROUPS])
 
 
 class Extremes(Scenario):

@@ -32,3 +32,13 @@ def test_lms(testcase):
 @pytest.mark.parametrize("testcase", ["random_updates", "every_tap_once_per_round"])
 def test_lms_full(testcase):
     run("full", testcase)
+
+
+# The update stage alone: every product of a 10-bit lane, and products near
+# exact halves at the multiply lanes' width
+@pytest.mark.parametrize("prod_width", [10, 27])
+def test_lms_update(prod_width):
+    lorsim.run(f"lms_update_{prod_width}", "lor_lms_update", "update_tests",
+               sources=[RTL / "lor_pkg.sv", RTL / "lor_lms_update.sv"],
+               parameters={"ProdW": prod_width}, checkers=False,
+               extra_env={"LOR_UPDATE_PROD_W": str(prod_width)})
