@@ -53,20 +53,15 @@ module lor_lms_update
   assign product = sum_i + carry_i;
 
   // Bits below mu-1
-  // We test them on the sum and carry words rather than on the product, so
-  // the test runs beside the product add instead of after it. Bit i of the
-  // resolved sum is nonzero, given zeros below it, exactly when sum ^ carry
-  // differs from sum | carry one bit down.
-  logic [ProdW:0] below_mu;
+  // We take them from the resolved product. Testing the stage 1 sum and carry
+  // words instead adds load on registers that synthesis shares between the
+  // lanes of one error pair, which cost more slack than this OR after the add.
   logic [ProdW-1:0] round_mask;
-  logic [ProdW-1:0] low_nonzero;
   logic sticky;
 
   always_comb begin
-    below_mu = ~({(ProdW + 1) {1'b1}} << mu_i);
-    round_mask = below_mu[ProdW:1];
-    low_nonzero = (sum_i ^ carry_i) ^ {sum_i[ProdW-2:0] | carry_i[ProdW-2:0], 1'b0};
-    sticky = |(low_nonzero & round_mask);
+    round_mask = ProdW'(~({(ProdW + 1) {1'b1}} << mu_i) >> 1);
+    sticky = |(product & round_mask);
   end
 
   always_comb begin
