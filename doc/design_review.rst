@@ -345,12 +345,18 @@ faults that the reviewer showed, with the fix that was made.
        better alignment.
      - High
      - Each pair other than the reference pair moves to the other alignment
-       in training when its first precursor asks for it (specification,
-       Symbol alignment). At half skew on 1 m the moved pairs 1 and 2 stay
-       3.6 and 3.8 dB short of the criterion (README known issues).
-     - ``bound.py``, ``snr.py --half-skew --against-bound`` at 1 and 30 m,
-       seed 1 (``dv/targets/README.rst``, Symbol alignment with half-symbol
-       skew). The 30 m channel of seed 3 has not been run with the alignment
+       in training when its first precursor asks for it and, for a move by
+       -1, lies the ``MINUS`` level below tap ``M + 1`` as well, so a long
+       cable's sharpening taps do not move a pair (specification, Symbol
+       alignment). The check is on at reset. At half skew the pairs hold
+       data mode at 1, 30 and 100 m on seeds 1 to 3, but miss the 1 dB
+       criterion at 1 and 30 m (README known issues).
+     - ``snr.py --half-skew --against-bound`` at 1, 30 and 100 m, seeds 1
+       to 3 (``dv/targets/README.rst``, Symbol alignment with half-symbol
+       skew), model test ``test_model_half_skew.py``, top-level
+       ``test_align_short`` and slow ``pair_skew_link``. The 30 m channel of
+       seed 3 needs no move and holds data mode, with 11.6 % symbol errors
+       on pair 2 at the default spread with or without the check
    * - R3-3
      - With the hold counter cleared by a restart, a crossing can land
        inside the restart clear round and leave taps uncleared.
@@ -540,13 +546,12 @@ written rules through window by window afterwards and found R5-1 to R5-10.
      - Medium
      - Every pair's depth is ``SKEW + 1 - a_p``, 0 to 14, with 16 entries
        per FIFO.
-     - Slow top-level ``test_align_depths`` (reduced 1 m link, pairs at
-       ``SKEW`` 0 and 12 both move by -1 in training to FIFO depths 2 and
-       14). Its runs matched the model on every output, and every pair
-       followed the partner (99.88 % or more right), but the lane check
-       failed on depths written before the loop moved the phase. The
-       corrected check has not been run (``dv/targets/README.rst``). Model
-       test
+     - Top-level ``test_align_short`` in ``make test`` (reduced 1 m link,
+       pairs at ``SKEW`` 0 and 12 move by -1 in the FFE state, every lane
+       carries the same partner symbol) and slow ``test_align_depths`` (the
+       same pairs in a longer start-up, lanes checked against the channel's
+       own deskew at the end, which reaches 13 / 0 / 12 / 13), both
+       bit-exact with ``ALIGN`` read around each move. Model test
        ``test_depth_follows_the_alignment`` at SKEW 0 and 12, front-end
        bench (depths 0 to 14), ``deskew`` proofs at the full size. A move by
        +1 at ``SKEW`` 0 (FIFO depth 0) is reached in the model test and the
@@ -559,12 +564,13 @@ written rules through window by window afterwards and found R5-1 to R5-10.
        the master role, released, in its last gear and a settle time in the
        slave role) and repeats with hysteresis until the DFE starts.
      - Model tests of the settle time, hysteresis and dwell, ``snr.py
-       --half-skew --against-bound`` at 1 m (the reference loop settles at
-       window 98,285 and the pairs move at 121,070 to 126,931, all to the
-       better alignment), slow top-level ``test_align_depths``. In a
-       reduced 1 m model run with the loop released at once, a half-symbol
-       pair settled with a small precursor and then lost the partner in
-       data mode, which the check never sees (README known issues)
+       --half-skew --against-bound`` at 1, 30 and 100 m on seeds 1 to 3
+       (every move to the better alignment, none where the bound wants
+       none), ``test_align_short`` and slow ``test_align_depths``. Right
+       after a move by -1 the gain rises faster than DFE tap 1, and in
+       shortened start-ups a moved pair fails to retrain in three of seven
+       start windows (``dv/targets/README.rst``, A rising gain after a move
+       by -1, README known issues)
    * - R5-1
      - Master role with a reference pair that is still held. The acquisition
        counter counted every enabled window, and a held loop sits at

@@ -45,11 +45,14 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
 - Per-pair symbol alignment: a pair other than the reference pair that is
   sampled near half a symbol off moves its FFE (and DFE) by one tap and its
   deskew depth by one symbol once the reference loop has settled, checked
-  with hysteresis until the DFE starts and reported in `ALIGN`. The check is
-  off at reset (`ALIGN_CTRL.ENABLE`, see the known issues).
+  with hysteresis until the DFE starts and reported in `ALIGN`. A move to
+  the earlier sample needs the first precursor well below the first
+  postcursor too, so a long cable's sharpening taps do not move a pair. The
+  check is on at reset.
 - One LMS engine with 128 multiply lanes and 8 DFE lanes, every tap updated
   once every four symbols, 8 guard bits per coefficient, leak toward zero,
-  canceller steps normalized by the pair's digital gain.
+  canceller steps normalized by the pair's digital gain, every step rounded
+  half away from zero.
 - Timing loop on the reference pair that places the first precursor at a
   programmable fraction of the cursor, with a second-order loop that is held
   until the reference pair trains and flips by half a symbol when it cannot.
@@ -172,31 +175,31 @@ taken on the channel before it.
 | --- | --- | --- | --- |
 | Link budget: SNR the structure can reach at the timing loop's settling phase, worst pair of seeds 1 to 3 | at least 31.1 dB (specification, Link budget) | 47.5, 43.5 and 33.1 dB at 1, 30 and 100 m (47.5, 43.5 and 34.7 dB with a half-symbol skew), with the AFE latency of 5 symbols and the spans at the nominal line offset | `dv/targets/bound.py --target 8` |
 | Data-mode slicer SNR against the double-precision model | within 0.5 dB at 1, 30 and 100 m, both holding data mode | not met, miss listed after the second attempt. Seed 1 on the models of an earlier landing: 50.67 against 51.80 dB at 1 m (1.13 dB apart), 39.31 against 40.23 dB at 30 m (0.92 dB apart), and at 100 m the bit-exact link was lost (24.05 against 29.78 dB) with the gears of that landing. Best figure at 1 m: 0.52 dB apart in a forked run with four DFE fraction bits and finer canceller tail and NEXT taps, which are not made. `snr.py` has not been run with this landing's reset values. The slave-role runs give the two models side by side at +/-100 ppm only (bit-exact 46.6 to 52.0 dB per pair at 1 m, double precision 47.0 to 55.9 dB) | `snr.py --seeds 1`, `stages.py --length 1`, `jitter.py` |
-| Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values (frequency acquisition and gears on): data state at window 328,195, symbol errors 0.08 / 0 / 0 / 0.10 %, slicer SNR 29.87 / 32.31 / 32.84 / 29.64 dB. With the gears on and no acquisition (an earlier landing's reset values) every pair was lost (79 to 84 %) | `startup_100m.py` |
+| Start-up to data mode, 100 m | at most 400,000 symbols with the decisions following the partner | PASS with this landing's reset values (frequency acquisition, gears and the alignment check on): data state at window 328,195, symbol errors 0 / 0 / 0 / 0.13 %, slicer SNR 31.03 / 32.86 / 34.56 / 31.07 dB (29.87 / 32.31 / 32.84 / 29.64 dB before the LMS rounding change). With the gears on and no acquisition (an earlier landing's reset values) every pair was lost (79 to 84 %) | `startup_100m.py` |
 | Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with the frequency acquisition and the reset values, seed 1: 1 m PASS at +100, -100 and 0 ppm, 100 m PASS at +100, -100 and 0 ppm (at most 0.90 % symbol errors), 30 m FAIL at every offset (+100 ppm: 93 % symbol errors on pair 3, -100 and 0 ppm: no data state, the export check restarts). 100 m seed 2: PASS at both offsets. 100 m seed 3: PASS at +100 ppm (3.7 % at the end, pair 2 at 26.2 dB), FAIL at -100 ppm (5.8 %, pair 2 at 25.5 dB), while the same channel at 0 ppm reaches no data state on this design and on the one before. 30 m seed 2 PASS at both offsets, seed 3 PASS at +100 ppm and FAIL at -100 ppm (pair 3). 1 m seeds 2 and 3: PASS at both offsets. With the partner on our frequency, 30 and 100 m of seed 2 PASS. The double-precision model passes 1 and 100 m at both offsets | `jitter.py --lengths 1,30,100 --ppm 100,-100,0`, `jitter.py --seeds 2,3`, `jitter.py --kind float --lengths 1,100` (runs in `dv/targets/README.rst`) |
-| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | PASS: 0.00087 UI rms with a trend of -100.00 ppm at +100 ppm, 0.00098 UI rms and +100.01 ppm at -100 ppm (seed 1). Seeds 2 and 3: 0.00080 to 0.00091 UI rms, trends within 0.01 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
+| Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | PASS: 0.00073 UI rms with a trend of -100.00 ppm at +100 ppm, 0.00090 UI rms and +100.01 ppm at -100 ppm (seed 1, this landing's reset values). Seeds 2 and 3 on the previous landing: 0.00080 to 0.00091 UI rms, trends within 0.01 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
 | Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows with the partner silent: PASS with our echo unchanged and with it drifting 1 % over the quiet (the phase moved -0.0015 UI against the partner, then at most 0.05 % symbol errors). With a 2 % echo drift, the script's default, the link is lost (93 %), on this design and on the one before. Retrain with the register durations: PASS (320,002 windows, the phase moved +0.0023 UI over the echo state, then 1.05 % symbol errors). Retrain with the shortened phases of the script: FAIL, no data state within its budget | `jitter.py --ppm 100 --events --quiet-echo-gain 1.0` (and `1.01`, and the default 1.02), `jitter.py --ppm 100 --events --quiet 0 --retrain reset` |
-| Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with `ALIGN_CTRL.ENABLE` set (off at reset): 1 m FAIL, pairs 1 to 3 move and hold data mode with no errors but reach 46.68 / 41.81 / 41.76 / 42.41 dB against needs of 45.7 / 45.4 / 45.5 / 35.9 dB. 30 m FAIL by 0.1 dB on pair 3 (40.88 against 41.0, no move). 100 m PASS (no move). Seed 1 and the bit-exact model only. At the reset value the half-symbol pairs do not move and lose the partner at 1 m | `snr.py --half-skew --against-bound --models fixed` |
+| Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with the reset values and the LMS steps rounding halves away from zero, seed 1: 1 m FAIL by 0.30 dB on pair 1 (pairs 1 to 3 move by -1 and reach 45.37 / 46.46 / 46.01 dB against 45.7 / 45.5 / 43.4 dB needed, no symbol errors), 30 m FAIL (no move, as the bound wants, pairs 1 to 3 short by 1.2 to 2.0 dB), 100 m PASS (no move). Before the rounding change, seeds 1 to 3 at every length held data mode on every pair, the 1 m pairs moved on every seed and missed by up to 3.9 dB, 30 m missed by up to 3.5 dB and 100 m passed but for pair 2 of seed 3 (0.7 dB) | `snr.py --half-skew --against-bound --models fixed` (runs in `dv/targets/README.rst`) |
 | Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
 | Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 and -100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with the acquisition start and gear step scaled to the shortened echo state (315 s for the three) | `make test` (`dv/targets/test_link.py`) |
-| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on this landing's RTL but fail their own link checks (known issues). The new `test_acquisition` cases run the acquisition bit-exact through the echo state | `make test`, `make test-full` |
-| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS: both runs matched the model on every output with every checker on, the first 30,000 windows on 100 m in 2,734 s and the 10 m start-up (data from window 18,035, 20,040 windows) in 2,343 s, each with its own full-size build, side by side on the shared machine. They ran on this landing's RTL before the 19-window AGC state after a restart, which neither run reaches because neither restarts | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
+| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. `test_align_short` (in `make test`) and the slow `test_align_depths` move pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (see the known issues) | `make test`, `make test-full` |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). Not re-run on this landing's RTL, which changed the canceller slot selects, the alignment check and the LMS step rounding | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
 | Formal: deskew FIFO order and depth | proof | PASS, k-induction at depth 3, full size (depths 0 to 14, 16 entries). The cover task reaches a read at depth 14 | `make formal` (`deskew`) |
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,758 um2 (0.1418 mm2) on this landing's RTL, per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | FAIL on this landing's RTL: worst -33.9 ps, 223 failing endpoints, total -2,060.7 ps, all on the path from the slot counter of `lor_afe_if` into the last level of the echo canceller trees. The same path had +50.0 ps on the RTL this landing started from, and neither unit changed (see below) | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,758 um2 (0.1418 mm2) on the previous landing's RTL, per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | FAIL on the previous landing's RTL: worst -33.9 ps, 223 failing endpoints, total -2,060.7 ps, all on the path from the slot counter of `lor_afe_if` into the last level of the echo canceller trees. The same path had +50.0 ps on the RTL this landing started from, and neither unit changed (see below) | `make synth` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on this landing's RTL (commit a3d9fd0, after which only the
+run below is on the previous landing's RTL (commit a3d9fd0, after which only the
 checkers, the double-precision model, tests and documents changed). It took about 72 minutes on the shared
 machine. The flow flattens `lor_align`, whose cells count under the glue of
 `lor_top`. The run on the RTL this landing started from gave 142,041 um2 and
@@ -286,15 +289,14 @@ restart counter and missed six whose X never reaches an output.
 
 | Issue | Reason |
 | --- | --- |
-| The slave role loses the 30 m link of channel seed 1 at every partner offset | Pairs 1 to 3 of that channel sit 0.43, 0.43 and 0.37 UI behind the reference pair, which is nearly the half-symbol case of R3-2. The acquisition holds the phase at its own zero, about 0.2 UI early of the training detector's at 30 m, while their FFEs start, and after the release the phase moves on to the training point. The pairs then settle on neither symbol alignment (+100 ppm: pair 3 at 24.1 dB with 93 % symbol errors, -100 and 0 ppm: the export check restarts the start-up). The design before the acquisition passed this channel at 0 ppm because its phase happened to start elsewhere, and lost it at -100 ppm. On a scratch copy of the model, a prefilter of 1 - z^-1/4 held 30 m at 0 and -100 ppm but lost +100 ppm at 30 m and at 100 m, so it is not in. Seeds 2 and 3 at 30 m hold at +100 ppm, and seed 2 at -100 ppm. The per-pair alignment is the fix the architecture names |
+| The 30 m link of channel seed 1 is lost at every partner offset, also with the partner on our frequency | Pairs 1 to 3 of that channel sit 0.43, 0.43 and 0.37 UI behind the reference pair. At 30 m the bound wants no move there, and the alignment check makes none: traced at -100 ppm, the pairs train to an MSE near 4,000 by window 88,064 and lose it within 10,000 windows after the timing loop is released, as the phase moves on to the training point (+100 ppm: pair 3 at 24.1 dB with 93 % symbol errors, -100 and 0 ppm: no data state). From window 149,000 pair 3's digital gain has run down to 0, its MSE reads 0 and its taps stop changing, so the export check cannot see the lost pair. The fix belongs to the loop's release or to training, not to the alignment. Seeds 2 and 3 at 30 m hold at +100 ppm, and seed 2 at -100 ppm |
 | Pair 2 of the 100 m channel of seed 3 reaches only 25 to 26 dB | In the slave role it holds at +100 ppm (3.7 % symbol errors at the end) and misses at -100 ppm (5.8 %, over the 5 % scoring limit). With the partner on our frequency the same channel reaches no data state within 400,000 windows, with this landing's design and with the one before it (`jitter.py --lengths 30,100 --seeds 3 --ppm 0` on both), and 30 m of seed 3 misses too (up to 37 % after the switch). Not located |
 | A quiet in which our echo drifts by 2 % loses the 100 m link | After refresh the drifted echo leaves residue about 30 dB under the far-end signal (2 % of an echo 4.1 dB above it at 100 m), the decision-directed cancellers and gain loop do not pull back from the errors, and the gain runs away (`jitter.py --ppm 100 --events`, 93 % symbol errors at +100 and -100 ppm, this design and the one before). With 1 % or no drift the quiet holds the link. The previous records of a 2 % quiet holding were taken on the channel before its echo grew to 1,024 taps, and the cause of the difference is not located |
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
-| Setup timing is missed by 33.9 ps on the slot counter into the echo canceller trees | `make synth` on this landing's RTL: 223 endpoints fail, all from `slot_q` of `lor_afe_if` into the last tree level of `lor_ec`, neither of which changed (+50.0 ps on the previous RTL). The fan-out of the counter is the cause. The fix named under Area and timing per unit was not made, because the result came after the landing's last CI run |
-| The alignment check is off at reset | On the 100 m channel of seed 1 at 0 ppm it moved pair 3, which needs no move, and lost it (previous design). With the frequency acquisition, setting `ALIGN_CTRL.ENABLE` did not change the 30 m seed 1 result at +100 ppm and gave no data state at -100 and 0 ppm (`jitter.py --lengths 30 --writes 0x110=0x1014A681`). No rule yet tells a 100 m pair from one half a symbol off |
-| Pairs half a symbol behind the reference pair lose the partner at 1 m with the reset values, and miss the SNR criterion with the check enabled | With `ALIGN_CTRL.ENABLE` set, pairs 1 to 3 move at 1 m and hold data mode, but pairs 1 and 2 reach 41.8 dB against 45.4 and 45.5 dB. Their DFE-state error is 11 to 13 dB above pair 0's, not located, and deciding right after the reference loop settles gains only 0.2 dB. At 30 m pair 3 misses by 0.1 dB with no move, and 100 m passes. Seed 1 and the bit-exact model only |
-| `test_link_after_full_startup[pair_skew_link]` fails and is marked expected to fail, and `test_align_depths` (slow) has not passed | In `pair_skew_link` the half-symbol pairs do not move in a 20,000-window FFE phase and follow the partner on 43, 44 and 40 % of the decisions. `test_align_depths` matched the model on every output in two runs, with pairs at `SKEW` 0 and 12 moving by -1 and following the partner, but its lane check used the depths written at the start, while the channel's deskew ends at 13 / 0 / 12 / 13. The check against the final deskew has not been run. No test in `make test` moves a pair at the top level |
+| Setup timing of this landing's RTL has no whole-design figure yet | The previous landing missed setup by 33.9 ps (223 endpoints) on the path from the slot counter of `lor_afe_if` into the echo canceller trees, through the counter's fan-out. Every canceller core now takes its slot from one-hot copies loaded from the next slot, one per four lanes (`keep`, and the flow keeps all of them), so the counter drives only those registers. Unit synthesis of `lor_ec` with the flow's driving cell and load: +256.9 ps against +212.6 ps before (`syn/unit_synth.sh lor_ec`), and of `lor_lms` after the rounding change +143.8 ps against +188.1 ps. `make synth` on the whole design is reported under Area and timing per unit once it has run |
+| Pairs half a symbol behind the reference pair miss the SNR criterion at 1 and 30 m | With the reset values they hold data mode at every length on seeds 1 to 3. At 1 m seed 1 pair 1 misses by 0.30 dB after the LMS rounding change (3.4 dB before), and the other seeds were not re-run with it. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 stay 1.2 to 2.0 dB short, because the bound gains about 2.5 dB at half skew while the model stays near its 30 m level. The double-precision model also missed at 1 m (by 2.0 and 2.1 dB, before the rounding change), so part of it is not a fixed-point effect. Not located |
+| A pair that moves by -1 can fail to retrain, so `pair_skew_link` passes only at its start window | After the move the gain loop raises the pair's gain 1.6 to 1.8 times within about 150 windows, while DFE tap 1 stays near the training level, and training decisions go 10 to 20 % wrong. In the long reset phases the pairs recover. In the shortened start-up of `pair_skew_link` (its `ALIGN_CTRL` 0x0114_0181 is scaled to those phases) the model held the link at three of six start windows, and the bench's start is one of them (pair 2 decides 99.0 % right, the limit). A DFE tap 1 that follows the gain from the move on made the moved pairs retrain at seven of seven starts on a scratch copy of the model and is not made (`dv/targets/README.rst`, A rising gain after a move by -1). No test reaches a move by +1 at the top level |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
@@ -305,7 +307,7 @@ restart counter and missed six whose X never reaches an output.
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and detailed routing took about an hour for each of these small units on the shared machine, so the other units were not run. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
-| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on this landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
+| Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on the previous landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
 | A depth change that a pair has not yet filled keeps every lane aligning in the design, while the specification and the model realign at once | The two differ only within about 15 windows of the first slicer symbol after a reset, which no test reaches |
