@@ -353,8 +353,8 @@ faults that the reviewer showed, with the fix that was made.
        criterion at 1 and 30 m (README known issues).
      - ``snr.py --half-skew --against-bound`` at 1, 30 and 100 m, seeds 1
        to 3 (``dv/targets/README.rst``, Symbol alignment with half-symbol
-       skew), model test ``test_model_half_skew.py``, top-level
-       ``test_align_short`` and slow ``pair_skew_link``. The 30 m channel of
+       skew), model test ``test_model_half_skew.py`` and slow top-level
+       ``pair_skew_link``. The 30 m channel of
        seed 3 needs no move and holds data mode, with 11.6 % symbol errors
        on pair 2 at the default spread with or without the check
    * - R3-3
@@ -546,12 +546,13 @@ written rules through window by window afterwards and found R5-1 to R5-10.
      - Medium
      - Every pair's depth is ``SKEW + 1 - a_p``, 0 to 14, with 16 entries
        per FIFO.
-     - Top-level ``test_align_short`` in ``make test`` (reduced 1 m link,
-       pairs at ``SKEW`` 0 and 12 move by -1 in the FFE state, every lane
-       carries the same partner symbol) and slow ``test_align_depths`` (the
-       same pairs in a longer start-up, lanes checked against the channel's
-       own deskew at the end, which reaches 13 / 0 / 12 / 13), both
-       bit-exact with ``ALIGN`` read around each move. Model test
+     - Slow top-level ``test_align_depths`` (reduced 1 m link, pairs at
+       ``SKEW`` 0 and 12 move by -1 in the FFE state, lanes checked against
+       the channel's own deskew at the end, which reaches 13 / 0 / 12 / 13),
+       bit-exact with ``ALIGN`` read around each move. ``test_align_short``
+       in ``make test`` makes the same moves in a short start-up but its
+       pair at ``SKEW`` 0 does not retrain after the move (expected to
+       fail, R4-5). Model test
        ``test_depth_follows_the_alignment`` at SKEW 0 and 12, front-end
        bench (depths 0 to 14), ``deskew`` proofs at the full size. A move by
        +1 at ``SKEW`` 0 (FIFO depth 0) is reached in the model test and the
@@ -566,7 +567,7 @@ written rules through window by window afterwards and found R5-1 to R5-10.
      - Model tests of the settle time, hysteresis and dwell, ``snr.py
        --half-skew --against-bound`` at 1, 30 and 100 m on seeds 1 to 3
        (every move to the better alignment, none where the bound wants
-       none), ``test_align_short`` and slow ``test_align_depths``. Right
+       none) and slow ``test_align_depths``. Right
        after a move by -1 the gain rises faster than DFE tap 1, and in
        shortened start-ups a moved pair fails to retrain in three of seven
        start windows (``dv/targets/README.rst``, A rising gain after a move
