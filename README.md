@@ -136,21 +136,20 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's final code (288391f, before this README edit) from a fresh
+this landing's final code (d38a995, before this README edit) from a fresh
 clone with an empty HOME and `CI=true`, while a `make synth` ran on the same
-machine, so the times are upper bounds. Every step passed in 814 s
-(13.6 min). The previous landing's run, with nothing else on the machine,
-took 579 s.
+machine, so the times are upper bounds. Every step passed in 819 s
+(13.7 min). The previous landing's run took 814 s in the same conditions.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
 | install | 2 s | pinned packages present |
-| lint and elaboration | 207 s | clean |
-| first build of the reduced `lor_top` | 208 s | self-check passed |
-| formal | 208 s | seven proof and cover tasks passed |
-| mutants | 434 s | 28 of 30 killed, the two waived rows survived |
-| unit benches and top-level groups | 812 s | every group passed, the slowest in 588 s |
-| model tests | 814 s | 417 passed, 5 expected failures |
+| lint and elaboration | 168 s | clean |
+| first build of the reduced `lor_top` | 168 s | self-check passed |
+| formal | 168 s | seven proof and cover tasks passed |
+| mutants | 355 s | 28 of 30 killed, the two waived rows survived |
+| model tests | 734 s | 456 passed, 5 expected failures |
+| unit benches and top-level groups | 819 s | every group passed, the slowest in 638 s with `test_align_short` an expected failure |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
