@@ -191,35 +191,33 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,060 um2 (0.1411 mm2) on commit 7efb5cc of this landing (the canceller slot copies, before the alignment and rounding RTL changes), per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on commit 7efb5cc: worst +130.3 ps, from a configuration register of `lor_csr` to `prdata_o`. The previous landing missed by 33.9 ps on the slot counter's fan-out into the echo canceller, which the slot copies removed (that path now has +228.0 ps inside `lor_afe_if` and +328.2 ps in `lor_ec`) | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,212 um2 (0.1412 mm2) on this landing's final RTL, per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on this landing's final RTL: worst +148.0 ps, from a configuration register of `lor_csr` to `prdata_o` (+130.3 ps on commit 7efb5cc, before the alignment and rounding changes). The previous landing missed by 33.9 ps on the slot counter's fan-out into the echo canceller, which the slot copies removed (`lor_ec` now has +328.2 ps) | `make synth` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on commit 7efb5cc of this landing, which has the canceller slot
-copies but not yet the alignment postcursor input or the LMS rounding change.
-Unit synthesis (`syn/unit_synth.sh`) of `lor_lms` with the rounding change gave
-+143.8 ps against +188.1 ps before it. The flow flattens `lor_align`, whose
-cells count under the glue of `lor_top`. The previous landing's RTL gave
-141,758 um2 and -33.9 ps.
+run below is on this landing's final RTL (commit 24d68af, after which only
+tests and documents changed) and took about 70 minutes on the shared machine.
+The flow flattens `lor_align`, whose cells count under the glue of `lor_top`.
+The previous landing's RTL gave 141,758 um2 and -33.9 ps.
 
 | Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
 | --- | --- | --- | --- |
 | lor_ec | 41,112 | 7,995 | +328.2 |
-| lor_lms | 36,734 | 8,618 | +251.5 |
-| lor_next | 29,987 | 6,474 | +506.8 |
-| lor_slicer | 10,176 | 2,375 | +257.7 |
-| lor_afe_if | 8,808 | 4,439 | +228.0 |
-| lor_ffe | 6,103 | 1,495 | +503.2 |
-| lor_rxfront | 3,314 | 730 | +508.5 |
+| lor_lms | 36,724 | 8,618 | +363.7 |
+| lor_next | 29,942 | 6,474 | +492.4 |
+| lor_slicer | 10,196 | 2,375 | +377.4 |
+| lor_afe_if | 8,808 | 4,439 | +244.9 |
+| lor_ffe | 6,184 | 1,495 | +527.1 |
+| lor_rxfront | 3,353 | 730 | +485.2 |
 | lor_mon | 2,084 | 560 | +411.5 |
-| lor_csr | 1,118 | 589 | +780.7 |
-| lor_ted | 1,025 | 256 | +339.8 |
-| lor_seq | 381 | 52 | +333.3 |
-| lor_align and glue of lor_top | 218 | 54 | +470.4 (lor_align), +130.3 (top-level ports) |
-| Total | 141,060 (0.1411 mm2) | 33,636 | +130.3 |
+| lor_csr | 1,113 | 589 | +803.5 |
+| lor_ted | 1,029 | 256 | +414.4 |
+| lor_seq | 373 | 52 | +399.9 |
+| lor_align and glue of lor_top | 296 | 75 | +380.2 (lor_align), +148.0 (top-level ports) |
+| Total | 141,212 (0.1412 mm2) | 33,658 | +148.0 |
 
 Before the slot copies the worst paths ran from the slot counter of
 `lor_afe_if` (`slot_q[0]`) into the last carry-save level of the echo
@@ -292,7 +290,6 @@ restart counter and missed six whose X never reaches an output.
 | A quiet in which our echo drifts by 2 % loses the 100 m link | After refresh the drifted echo leaves residue about 30 dB under the far-end signal (2 % of an echo 4.1 dB above it at 100 m), the decision-directed cancellers and gain loop do not pull back from the errors, and the gain runs away (`jitter.py --ppm 100 --events`, 93 % symbol errors at +100 and -100 ppm, this design and the one before). With 1 % or no drift the quiet holds the link. The previous records of a 2 % quiet holding were taken on the channel before its echo grew to 1,024 taps, and the cause of the difference is not located |
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
-| The final RTL of this landing has no whole-design synthesis figure | `make synth` ran on commit 7efb5cc (0.1411 mm2, +130.3 ps). The alignment check's postcursor input and the LMS rounding change came after it. Unit synthesis of `lor_lms` with the rounding change gave +143.8 ps |
 | Pairs half a symbol behind the reference pair miss the SNR criterion at 1 and 30 m | With the reset values they hold data mode at every length on seeds 1 to 3. At 1 m seed 1 pair 1 misses by 0.30 dB after the LMS rounding change (3.4 dB before), while seeds 2 and 3 now pass. 30 and 100 m were re-run with it on seed 1 only. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 stay 1.2 to 2.0 dB short, because the bound gains about 2.5 dB at half skew while the model stays near its 30 m level. The double-precision model also missed at 1 m (by 2.0 and 2.1 dB, before the rounding change), so part of it is not a fixed-point effect. Not located |
 | A pair that moves by -1 can fail to retrain, so `test_align_short` fails and `pair_skew_link` passes only at its start window | In `test_align_short` (short start-up, loop never started) pair 1 at `SKEW` 0 moves by -1 in the same window in the design and the model, and then decides only 45 % of the partner's symbols right, since the LMS rounding change. It passed on this landing before that change and is marked expected to fail. After the move the gain loop raises the pair's gain 1.6 to 1.8 times within about 150 windows, while DFE tap 1 stays near the training level, and training decisions go 10 to 20 % wrong. In the long reset phases the pairs recover. In the shortened start-up of `pair_skew_link` (its `ALIGN_CTRL` 0x0114_0181 is scaled to those phases) the model held the link at three of six start windows, and the bench's start is one of them (pair 2 decides 99.0 % right, the limit). A DFE tap 1 that follows the gain from the move on made the moved pairs retrain at seven of seven starts on a scratch copy of the model and is not made (`dv/targets/README.rst`, A rising gain after a move by -1). No test reaches a move by +1 at the top level |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
