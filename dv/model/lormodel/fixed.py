@@ -40,6 +40,11 @@ def rnd_array(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
+def rs_array(value, shift):
+    """rs of an array, with a shift of its own for every element."""
+    return (value + ((1 << shift) >> 1) - ((value < 0) & (shift > 0))) >> shift
+
+
 def sat_array(value, width):
     return np.maximum(np.minimum(value, (1 << (width - 1)) - 1), -(1 << (width - 1)))
 

@@ -2,6 +2,7 @@
 
 import numpy as np
 
+from .fixed import rs_array
 from .slicer import DFE_FRACTION
 from .slots import DFE_TAPS, FFE_MAIN, FFE_PRECURSOR, FFE_TAPS, PAIRS, PHASES, TX_AGE, PhaseTaps
 
@@ -134,9 +135,7 @@ def update(plan, flat, error, table, shift, leak, regressor, exponent=None):
     if exponent is not None:
         canceller = plan.group < GROUPS.index("ffe")
         mu = np.clip(mu + np.where(canceller, exponent[plan.pair], 0), 0, 31)
-    # rs: halves round away from zero, and mu = 0 adds nothing
-    product = error[plan.pair] * regressor
-    step = (product + ((1 << mu) >> 1) - ((product < 0) & (mu > 0))) >> mu
+    step = rs_array(error[plan.pair] * regressor, mu)
     new = old + plan.sign * step
     if leak.any():
         # A shift of 63 clears every int64 magnitude, which is a leak of 0
