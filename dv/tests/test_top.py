@@ -82,6 +82,14 @@ def test_align_short():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_short")
 
 
+@pytest.mark.xfail(reason="pairs 1 and 2 move by +1 in the FFE state, but the old main tap "
+                   "stays in tap M + 1 beside the new one, the gain loop then takes the "
+                   "moved pairs' digital gain to 0 and they never retrain (7 % of the data "
+                   "decisions right); the design matches the model", strict=False)
+def test_align_plus():
+    run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_plus")
+
+
 @pytest.mark.slow
 @pytest.mark.parametrize("case", [
     "pair_skew_link",

@@ -24,6 +24,13 @@ SHORT_STARTUP = {"DURATION_AGC": 1536, "DURATION_ECHO": 2000, "DURATION_FFE": 60
                  "GROUP_NEXT": 0x0400_0507, "GROUP_FFE": 0x0300_0907,
                  "LOOP_START": 0x000F_0303, "TED_FREQ": 0, "TED_GEAR": 0, "TED_HOLD": 0}
 
+# The short start-up with the timing loop running from the FFE state at slow gains
+# (TED_KP 6, TED_KI 16) and no hold. The loop walks the phase about half a symbol
+# earlier over the FFE state, slowly enough that the DFE and the gain keep the other
+# pairs on the sample they first trained on.
+PLUS_STARTUP = {**SHORT_STARTUP, "DURATION_FFE": 16000, "LOOP_START": 0x0003_0303,
+                "LOOP_GAIN": 0x1006_060A}
+
 # Lane offsets searched around the channel's cursor symbol
 LANE_OFFSETS = range(-3, 4)
 
@@ -211,6 +218,32 @@ class AlignShort(AlignTest):
     fixed_deskew = True
 
 
+class AlignPlus(AlignTest):
+    """Pairs 1 and 2 arrive 0.72 of a symbol after the reference pair, pair 1 twelve
+    symbols later still, so pair 1 is deskewed at depth 0 and the others at 12. They
+    train with the main tap on their larger sample, the loop then moves the phase
+    until that sample lies well ahead of the peak, and the FFE starts to collect the
+    later sample with a positive precursor. Both move by +1 in the FFE state, to FIFO
+    depths 0 and 12."""
+
+    startup = PLUS_STARTUP
+    options = {"pair_delay": (0.0, 12.72, 0.72, 0.0)}
+    depths = [12, 0, 12, 12]
+    steps = {1: 1, 2: 1}
+    # The precursor of a pair held ahead of its peak reached about 0.2 of the main tap
+    # at most in the model, so PLUS is 2. MINUS 0 keeps pair 3, whose precursor
+    # reaches -3/16 while the loop pulls, from moving by -1.
+    registers = {"ALIGN_CTRL": align_ctrl(minus=0, plus=2)}
+    limit = 30_000
+
+    async def body(self):
+        try:
+            await super().body()
+        finally:
+            gains = [value >> 8 for value in self.env.run.model.gain_acc]
+            self.results["digital gain at the end (model)"] = gains
+
+
 @cocotb.test()
 async def align_depths(dut):
     await run_uvm_test(AlignDepths)
@@ -219,3 +252,8 @@ async def align_depths(dut):
 @cocotb.test()
 async def align_short(dut):
     await run_uvm_test(AlignShort)
+
+
+@cocotb.test()
+async def align_plus(dut):
+    await run_uvm_test(AlignPlus)

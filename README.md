@@ -291,7 +291,7 @@ restart counter and missed six whose X never reaches an output.
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
 | Pairs half a symbol behind the reference pair miss the SNR criterion at 1 and 30 m | With the reset values they hold data mode at every length on seeds 1 to 3. At 1 m seed 1 pair 1 misses by 0.30 dB after the LMS rounding change (3.4 dB before), while seeds 2 and 3 now pass. 30 and 100 m were re-run with it on seed 1 only. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 stay 1.2 to 2.0 dB short, because the bound gains about 2.5 dB at half skew while the model stays near its 30 m level. The double-precision model also missed at 1 m (by 2.0 and 2.1 dB, before the rounding change), so part of it is not a fixed-point effect. Not located |
-| A pair that moves by -1 can fail to retrain, so `test_align_short` fails and `pair_skew_link` passes only at its start window | In `test_align_short` (short start-up, loop never started) pair 1 at `SKEW` 0 moves by -1 in the same window in the design and the model, and then decides only 45 % of the partner's symbols right, since the LMS rounding change. It passed on this landing before that change and is marked expected to fail. After the move the gain loop raises the pair's gain 1.6 to 1.8 times within about 150 windows, while DFE tap 1 stays near the training level, and training decisions go 10 to 20 % wrong. In the long reset phases the pairs recover. In the shortened start-up of `pair_skew_link` (its `ALIGN_CTRL` 0x0114_0181 is scaled to those phases) the model held the link at three of six start windows, and the bench's start is one of them (pair 2 decides 99.0 % right, the limit). A DFE tap 1 that follows the gain from the move on made the moved pairs retrain at seven of seven starts on a scratch copy of the model and is not made (`dv/targets/README.rst`, A rising gain after a move by -1). No test reaches a move by +1 at the top level |
+| A pair that moves by -1 can fail to retrain, so `test_align_short` fails and `pair_skew_link` passes only at its start window | In `test_align_short` (short start-up, loop never started) pair 1 at `SKEW` 0 moves by -1 in the same window in the design and the model, and then decides only 45 % of the partner's symbols right, since the LMS rounding change. It passed on this landing before that change and is marked expected to fail. After the move the gain loop raises the pair's gain 1.6 to 1.8 times within about 150 windows, while DFE tap 1 stays near the training level, and training decisions go 10 to 20 % wrong. In the long reset phases the pairs recover. In the shortened start-up of `pair_skew_link` (its `ALIGN_CTRL` 0x0114_0181 is scaled to those phases) the model held the link at three of six start windows, and the bench's start is one of them (pair 2 decides 99.0 % right, the limit). A DFE tap 1 that follows the gain from the move on made the moved pairs retrain at seven of seven starts on a scratch copy of the model and is not made (`dv/targets/README.rst`, A rising gain after a move by -1). `test_align_plus` in `make test` reaches a move by +1 at the top level, at `SKEW` 0 and 12 and bit-exact with the model, but it is marked expected to fail because the moved pairs do not retrain either. The move is asked for at 1/8 of the main tap (`PLUS` 2), since the DFE and the gain follow a pair held ahead of its peak and its precursor reached only 0.2 of the main tap in the model. The move then keeps the old main value in tap M + 1 beside the new main tap, and in the model runs we traced the gain loop ran the pair's digital gain down to 0 within 500 windows. The moved pairs decide 7 % of the partner's symbols right (`dv/targets/README.rst`, A move by +1 in the top-level bench) |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
