@@ -1100,9 +1100,15 @@ again from AGC.
      - all but DFE
      - low-power request or MSE alarm
 
-A group is enabled in window ``T`` when ``state[T]`` is from 2 to 7 and at or
-after the group's start state (``GROUP.START``), the group is not frozen by its
-register, and for the DFE the state is before export. Its shift is
+The table gives the adaptation order that the requirements name. Which state
+starts a group is set by its ``GROUP.START`` field, and the reset values start
+the DFE together with the FFE in the FFE state (``GROUP_DFE`` 0x0300_0100),
+because PAM-2 training slices with the DFE from that state on and a first
+postcursor tap held at its training level would leave the FFE to cancel the
+rest alone. The DFE state then only adds time. A group is enabled in window
+``T`` when ``state[T]`` is from 2 to 7 and at or after the group's start state
+(``GROUP.START``), the group is not frozen by its register, and for the DFE
+the state is before export. Its shift is
 ``MU_ACQ`` in its start state and ``MU_TRACK`` in later states. The gain, BLW
 and timing loops use ``LOOP_START`` in the same way. Every group keeps adapting
 decision-directed after its start, because residual-mode echo training alone
