@@ -306,9 +306,9 @@ software.
 The MSE condition lets the pair train on its present alignment first. Right
 after a move by -1 the gain loop raises the gain faster than DFE tap 1 can
 follow, and while the error is still large the slicer then falls back to the
-old alignment. In the double-precision model on the 1 m channel, one of three
-pairs moved at an MSE of about 40 dB (10,000 soft units squared) slid back
-that way, while all three held their new alignment when moved under the
+old alignment. In the double-precision model on the 1 m channel, before DFE
+tap 1 followed the gain (see The move), one of three pairs moved at an MSE of
+about 40 dB (10,000 soft units squared) slid back that way, while all three held their new alignment when moved under the
 reset level of 2^10 (30 dB). The wait costs little. In the bit-exact model on
 the same channel the pairs reach the level 23,000 to 29,000 windows after
 the reference loop has settled, and with ``LEVEL`` 0 they move right after
@@ -389,6 +389,52 @@ with slots in ``T_d + 1``. The write to pair 2 is served in that slot. The
 write to pair 1 is carried to ``T_d + 5``, where the move of pair 2 lets it
 pass, so it waits one round and no more.
 
+After a move by -1 the main tap sees the smaller of the two pulse samples, so
+the gain loop raises the pair's gain, by 1.2 to 1.8 times within about 150
+windows on the 1 m channel. DFE tap 1 must cancel the old, larger cursor at
+the new gain, but its LMS step is about ten times slower than the gain loop.
+Tap 1 therefore follows the gain in eighths for a while after the move. Each
+pair ``p`` has a follow counter ``h_p`` (12 bits, reset 0) and a gain
+reference ``r_p`` (16 bits, reset 0), with ``g_p`` the 16-bit gain
+``G >> 8`` (``GAIN_p``) held in the window:
+
+* at the move edge of a move by -1 (the edge that ends window ``X - 1``),
+  ``h_p[X] = 4095`` and ``r_p[X] = g_p[X - 1]``, the gain held in the
+  window before, which equals ``g_p[X]`` because ``Q_p`` is low in the
+  block. A move by +1 leaves ``h_p`` and ``r_p`` as they are;
+* otherwise ``h_p[T + 1] = h_p[T] - 1`` while ``h_p[T] > 0``;
+* in a window ``T`` with ``T mod 4 = 0`` (the read window of DFE tap 1 of
+  every pair, see Slot table), ``h_p[T] > 0``, ``state[T]`` at most DFE (5)
+  and ``GROUP_DFE.FREEZE`` clear, let ``d = r_p[T] >> 3``. When ``d > 0`` and
+  ``g_p[T] >= r_p[T] + d``, the write-back of DFE tap 1 of pair ``p`` from
+  window ``T`` carries ``w + (w >> 3)`` and ``r_p[T + 1] = r_p[T] + d``.
+  When ``d > 0`` and ``g_p[T] <= r_p[T] - d``, it carries ``w - (w >> 3)`` and
+  ``r_p[T + 1] = r_p[T] - d``. Otherwise nothing changes.
+
+``w`` is the full 22-bit register that the write-back would carry without
+the rule: the engine's updated value, or the register read in window ``T``
+when the engine does not update the tap (``Q_p`` low, group off). The shifts
+are arithmetic (they floor), and the result saturates to the register's
+range. The write lands at the usual edge, so the lanes read it from window
+``T + 2``. A coefficient window write that owns the slot wins, and ``r_p``
+still steps. The restart clear round wins as well. A start-up restart clears
+``h_p`` at the edge that ends the restart window ``W``, like ``a_p``, so no
+scaling falls into the clear round. ``r_p`` is only read while ``h_p > 0``.
+
+The rule needs per pair a 12-bit counter, a 16-bit register, two adders and
+two comparators for ``r_p +/- d``, and an adder with a mux on DFE tap 1's
+write-back path. It acts only in the 4,095 windows after a move by -1, so a
+run without such a move is unchanged. The rule stops before export, because
+from there the DFE taps are the partner's precoder and must not change. A
+reference that steps by its own eighth follows the gain to within one step
+(12.5 %), and the LMS update of tap 1 takes the rest. We did not scale the
+tap by the ratio of the gains, which needs a divider, nor change the gain or
+the taps once at the move by a fixed factor, which let the gain run down to 0
+in short start-ups (``dv/targets/README.rst``, A rising gain after a move by
+-1). With the rule the reduced ``pair_skew_link`` start-up holds every pair
+at 7 of 7 start windows (3 of 7 without it), and the 1 m half-skew runs of
+seeds 1 to 3 pass their bounds.
+
 Final choice, restart and retrain
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -400,7 +446,7 @@ flight in window ``T`` (a move decided in ``T_d`` is in flight in windows
 ``ALIGN_DONE`` and the coefficients, because the equalizer is already on its
 alignment.
 
-A start-up restart clears ``a_p``, ``k_p``, ``u`` and ``ALIGN_DONE`` at the
+A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``u`` and ``ALIGN_DONE`` at the
 edge that ends the restart window ``W``, so they read their reset values from
 window ``W + 1``. The coefficients are not moved back, since the clear round
 zeroes them. A move whose edge is the end of ``W`` or later (decided in

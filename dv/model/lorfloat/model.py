@@ -4,7 +4,7 @@ from collections import deque
 
 import numpy as np
 
-from lormodel.align import Aligner, move_feedback, move_taps
+from lormodel.align import FOLLOW_PHASE, Aligner, move_feedback, move_taps
 
 PAIRS = 4
 FFE_TAPS = 16
@@ -194,6 +194,8 @@ class FloatModel:
             if move.step:
                 self.ffe[move.pair] = move_taps(self.ffe[move.pair], move.step, 1.0)
                 self.dfe[move.pair] = move_feedback(self.dfe[move.pair], move.step, TRAIN_LEVEL)
+                if move.step < 0:
+                    self.aligner.start_follow(move.pair, float(self.gain[move.pair]))
 
         self._push_tx(tx)
         self.adc[T] = adc
@@ -206,6 +208,7 @@ class FloatModel:
         released = cfg.ted_hold_level == 0 or self.ted_released
         self._align(T, cfg, released, self.mse_acc / 2.0 ** cfg.mse_shift)
         self._adapt(T, cfg)
+        self._follow(T, cfg)
         mse = self.mse_acc / 2.0 ** cfg.mse_shift
         self._loops(T, cfg, adc, mse)
         self._sequence(T, cfg, bool(data_start), mse)
@@ -379,6 +382,29 @@ class FloatModel:
             if leak:
                 delta -= np.where(select & (weight != 0)[:, None], leak * self.dfe, 0.0)
             self.pending.append((land, "dfe", slice(None), delta))
+
+    def _follow(self, T, cfg):
+        """After a move by -1, DFE tap 1 follows the gain in eighths at its write-back,
+        as in the bit-exact model but with exact eighths."""
+        aligner = self.aligner
+        active = self.state <= DFE and not cfg.groups[G_DFE].freeze
+        for p in range(PAIRS):
+            if not aligner.follow[p]:
+                continue
+            reference = aligner.reference[p]
+            if T % 4 == FOLLOW_PHASE and active and reference > 0:
+                gain = self.gain[p]
+                factor = 1.125 if gain >= 1.125 * reference else \
+                    0.875 if gain <= 0.875 * reference else 1.0
+                if factor != 1.0:
+                    aligner.reference[p] = reference * factor
+                    # Tap 1 as this window's write-back carries it
+                    tap = self.dfe[p, 0] + sum(delta[p, 0] for land, group, _, delta in self.pending
+                                               if group == "dfe" and land == T + 2)
+                    extra = np.zeros((PAIRS, DFE_TAPS))
+                    extra[p, 0] = tap * (factor - 1.0)
+                    self.pending.append((T + 2, "dfe", slice(None), extra))
+            aligner.follow[p] -= 1
 
     def _loop_on(self, start):
         return ECHO <= self.state <= DATA and self.state >= start

@@ -27,6 +27,14 @@ STATE_NEXT = 4
 STATE_DFE = 5
 STATE_REFRESH = 9
 
+# Model switch for comparisons only: False runs the move without the rule that
+# follows the gain after a move by -1 (not a register, the hardware always has it)
+FOLLOW_GAIN = True
+# After a move by -1, DFE tap 1 follows the gain in eighths for this many windows,
+# in the round phase of its slot (tap 1 of every pair is read in phase 0)
+FOLLOW_WINDOWS = 4095
+FOLLOW_PHASE = 0
+
 
 @dataclass(frozen=True)
 class Move:
@@ -96,6 +104,23 @@ def move_feedback(row, step, cursor_value):
     return moved
 
 
+def follow_step(gain, reference):
+    """Direction in which DFE tap 1 follows the gain: +1 when the gain has risen by an
+    eighth of the reference, -1 when it has fallen by one, else 0. A reference under 8
+    has no eighth and never asks."""
+    eighth = reference >> 3
+    if eighth and gain >= reference + eighth:
+        return 1
+    if eighth and gain <= reference - eighth:
+        return -1
+    return 0
+
+
+def follow_scale(value, direction):
+    """A tap register scaled by 9/8 or 7/8 with the shift that floors."""
+    return value + (value >> 3) if direction > 0 else value - (value >> 3)
+
+
 def precursor_step(precursor, postcursor, align, settings):
     """Direction the first precursor asks for, 0 when it asks for none.
 
@@ -126,6 +151,29 @@ class Aligner:
         self.settle = 0
         self.moves = []
         self.decisions = []
+        # Gain-following counter and gain reference of every pair
+        self.follow = [0] * PAIRS
+        self.reference = [0] * PAIRS
+
+    def start_follow(self, pair, gain):
+        """A move by -1 of `pair` lands: tap 1 follows the gain from this window on."""
+        if FOLLOW_GAIN:
+            self.follow[pair] = FOLLOW_WINDOWS
+            self.reference[pair] = gain
+
+    def follow_gain(self, T, gains, active):
+        """Directions in which DFE tap 1 of every pair is scaled at its write-back in
+        window T, from the gain and reference held in T. Steps the references and the
+        counters to window T + 1. `active` is False where the tap may not change."""
+        directions = [0] * PAIRS
+        for p in range(PAIRS):
+            if not self.follow[p]:
+                continue
+            if T % 4 == FOLLOW_PHASE and active:
+                directions[p] = follow_step(gains[p], self.reference[p])
+                self.reference[p] += directions[p] * (self.reference[p] >> 3)
+            self.follow[p] -= 1
+        return directions
 
     def blocks(self, pair, T):
         return any(move.pair == pair and move.blocks(T) for move in self.moves)
@@ -184,4 +232,5 @@ class Aligner:
         self.done = False
         self.count = [0] * PAIRS
         self.settle = 0
+        self.follow = [0] * PAIRS
         self.moves = [move if move.window <= W else replace(move, step=0) for move in self.moves]

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .align import SETTLE_UNIT, Aligner, move_feedback, move_taps
+from .align import SETTLE_UNIT, Aligner, follow_scale, move_feedback, move_taps
 from .config import (IRQ_CLIP, IRQ_DATA_MODE, IRQ_DIAG_DONE, IRQ_EXPORT_READY, IRQ_IMPULSE,
                      IRQ_LINE_BLOCK, IRQ_MSE_ALARM, IRQ_RESTART, IRQ_RETRAIN, IRQ_STATE)
 from .fixed import rnd_array, rs, sat, sat_array, wrap
@@ -610,6 +610,10 @@ class RefModel:
             p = move.pair
             self.ffe[p] = move_taps(self.ffe[p], move.step, FFE_MAIN_VALUE << GUARD)
             self.dfe[p] = move_feedback(self.dfe[p], move.step, DFE_CURSOR_VALUE << GUARD)
+            # DFE tap 1 follows the gain from here, which the block keeps at its value
+            # of window T_d + 1
+            if move.step < 0:
+                self.aligner.start_follow(p, self.gain_acc[p] >> 8)
             # Write-backs still pending for the pair are skipped updates that hold
             # the registers from before the move
             taps = {self.bank.index("ffe", p, k) for k in range(FFE_TAPS)}
@@ -624,6 +628,18 @@ class RefModel:
     def _adapt(self, T, cfg):
         plan = self.plans[T & 3]
         values = self._update(T, cfg, plan)
+
+        # After a move by -1, DFE tap 1 follows the gain in eighths at its write-back
+        active = self.state <= DFE and not cfg.groups[G_DFE].freeze
+        directions = self.aligner.follow_gain(T, [acc >> 8 for acc in self.gain_acc], active)
+        if any(directions):
+            if values is None:
+                values = self.bank.flat[plan.index].copy()
+            for p, direction in enumerate(directions):
+                if direction:
+                    position = plan.position[self.bank.index("dfe", p, 0)]
+                    scaled = follow_scale(int(values[position]), direction)
+                    values[position] = min(max(scaled, plan.low[position]), plan.high[position])
 
         # Restart clear, keeping the reference pair's pinned precursor
         if any(first <= T < first + 4 for first in self.clear_rounds):
