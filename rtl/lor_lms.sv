@@ -48,6 +48,7 @@ module lor_lms
     input logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_i,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_o,
     output logic [DfeLmsLanes-1:0] lms_slc_wen_o,
+    output logic [DfeLmsLanes-1:0] lms_slc_owned_o,
     input coef_req_t csr_lms_coef_req_i,
     output coef_rsp_t lms_csr_coef_rsp_o
 );
@@ -367,6 +368,7 @@ module lor_lms
     logic [LeakW-1:0] leak_s2;
     logic clear_s2;
     logic write_s2;
+    logic owned_s3;
 
     assign read_pair = Table[round_pos].pair;
 
@@ -384,6 +386,18 @@ module lor_lms
         write_s2 <= window_write_s1 & window_select[LmsMulLanes+lane];
       end
     end
+
+    // A window write or the clear round owns the write word, so the slicer
+    // must not scale it
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owned_s3 <= 1'b0;
+      end else begin
+        owned_s3 <= write_s2 | clear_s2;
+      end
+    end
+
+    assign lms_slc_owned_o[lane] = owned_s3;
 
     for (genvar r = 0; r < TapsPerLmsLane; r++) begin : g_candidate
       localparam int unsigned SourcePair = 32'(Table[r].pair);

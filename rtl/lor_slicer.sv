@@ -25,6 +25,8 @@ module lor_slicer
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NumPairs-1:0][SoftW-1:0] ffe_slc_soft_s8_i,
     input logic [NumPairs-1:0] rxf_slc_clip_block_i,
+    input logic [NumPairs-1:0][GainW-1:0] rxf_slc_gain_i,
+    input logic seq_slc_restart_i,
     output slicer_out_t [NumPairs-1:0] slc_all_out_s9_o,
     output logic [NumPairs-1:0] slc_all_qualify_o,
     output logic slc_mon_realign_block_o,
@@ -32,7 +34,8 @@ module lor_slicer
     output logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9_o,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_i,
-    input logic [DfeLmsLanes-1:0] lms_slc_wen_i
+    input logic [DfeLmsLanes-1:0] lms_slc_wen_i,
+    input logic [DfeLmsLanes-1:0] lms_slc_owned_i
 );
 
   localparam int unsigned TapIdxW = $clog2(DfeTaps);
@@ -156,6 +159,8 @@ module lor_slicer
 
   // DFE tap registers
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_q;
+  logic [NumPairs-1:0][DfeTaps-1:0] lane_wen;
+  logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] lane_wdata;
   logic [NumPairs-1:0][DfeTaps-1:0] tap_wen;
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_wdata;
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] tap_written;
@@ -175,8 +180,8 @@ module lor_slicer
   always_comb begin
     logic [PairIdxW-1:0] pair;
     logic [ TapIdxW-1:0] lane_base;
-    tap_wen   = '0;
-    tap_wdata = '0;
+    lane_wen   = '0;
+    lane_wdata = '0;
     for (int unsigned dl = 0; dl < DfeLmsLanes; dl++) begin
       pair = PairIdxW'(dl / LanesPerPair);
       lane_base = TapIdxW'(TapsPerLane * (dl % LanesPerPair));
@@ -185,8 +190,121 @@ module lor_slicer
         tap_q[pair][lane_base+read_round]
       };
       if (lms_slc_wen_i[dl]) begin
-        tap_wen[pair][lane_base+write_round]   = 1'b1;
-        tap_wdata[pair][lane_base+write_round] = lms_slc_coef_i[dl][DfeRegW-1:0];
+        lane_wen[pair][lane_base+write_round]   = 1'b1;
+        lane_wdata[pair][lane_base+write_round] = lms_slc_coef_i[dl][DfeRegW-1:0];
+      end
+    end
+  end
+
+  // Tap 1 follows the gain
+  // For 4095 windows after a move by -1 the reference r steps by its own
+  // eighth toward the gain, once per round in the read window of tap 1, and
+  // the write-back of tap 1 then carries w +/- (w >>> 3).
+  localparam int unsigned FollowCountW = 12;
+  localparam int unsigned FollowShift = 3;
+  localparam logic [FollowCountW-1:0] FollowWindows = '1;
+  localparam logic [PhaseW-1:0] FollowReadPhase = '0;
+  localparam int unsigned ScaleW = DfeRegW + 1;
+
+  logic [NumPairs-1:0] move_earlier;
+  logic [NumPairs-1:0][FollowCountW-1:0] follow_count_q;
+  logic [NumPairs-1:0][GainW-1:0] follow_ref_q;
+  logic [NumPairs-1:0][GainW:0] follow_up_s1_q;
+  logic [NumPairs-1:0][GainW-1:0] follow_down_s1_q;
+  logic [NumPairs-1:0] follow_live_s1_q;
+  logic [NumPairs-1:0] follow_raise_q;
+  logic [NumPairs-1:0] follow_lower_q;
+  logic [NumPairs-1:0] follow_write;
+  logic follow_window;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_move_earlier
+    assign move_earlier[p] = align_slc_move_i.apply[p] && !align_slc_move_i.later[p];
+  end
+
+  assign follow_window = (tb_i.phase == FollowReadPhase) && (seq_slc_state_i <= SeqDfe) &&
+      !cfg_i.group[GrpDfe].freeze;
+
+  // Counter and reference
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_count_q <= '0;
+      follow_ref_q   <= '0;
+    end else if (tb_i.win_edge) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        if (seq_slc_restart_i) begin
+          follow_count_q[p] <= '0;
+        end else if (move_earlier[p]) begin
+          follow_count_q[p] <= FollowWindows;
+        end else if (follow_count_q[p] != '0) begin
+          follow_count_q[p] <= follow_count_q[p] - 1'b1;
+        end
+        if (move_earlier[p]) begin
+          follow_ref_q[p] <= rxf_slc_gain_i[p];
+        end else if (follow_raise_q[p]) begin
+          follow_ref_q[p] <= follow_up_s1_q[p][GainW-1:0];
+        end else if (follow_lower_q[p]) begin
+          follow_ref_q[p] <= follow_down_s1_q[p];
+        end
+      end
+    end
+  end
+
+  // Bounds r +/- d in slot 0, compared with the gain in slot 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_up_s1_q   <= '0;
+      follow_down_s1_q <= '0;
+      follow_live_s1_q <= '0;
+    end else if (tb_i.run && (tb_i.slot == SlotW'(0))) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        follow_up_s1_q[p] <= {1'b0, follow_ref_q[p]} + (GainW + 1)'(follow_ref_q[p] >> FollowShift);
+        follow_down_s1_q[p] <= follow_ref_q[p] - (follow_ref_q[p] >> FollowShift);
+        follow_live_s1_q[p] <= follow_window && (follow_count_q[p] != '0) &&
+            ((follow_ref_q[p] >> FollowShift) != '0);
+      end
+    end
+  end
+
+  // The step holds from slot 1 of the read window to the write-back in slot 0
+  // of the next one. A move by -1 at the edge between wins, so tap 1 keeps
+  // the training level.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_raise_q <= '0;
+      follow_lower_q <= '0;
+    end else if (tb_i.win_edge) begin
+      follow_raise_q <= follow_raise_q & ~move_earlier;
+      follow_lower_q <= follow_lower_q & ~move_earlier;
+    end else if (tb_i.run && (tb_i.slot == SlotW'(1))) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        follow_raise_q[p] <= follow_live_s1_q[p] && ({1'b0, rxf_slc_gain_i[p]} >= follow_up_s1_q[p]);
+        follow_lower_q[p] <= follow_live_s1_q[p] && (rxf_slc_gain_i[p] <= follow_down_s1_q[p]);
+      end
+    end
+  end
+
+  // Write-back of tap 1, where a window write or the clear round wins
+  always_comb begin
+    logic [DfeRegW-1:0] word;
+    logic signed [ScaleW-1:0] scaled;
+    tap_wen   = lane_wen;
+    tap_wdata = lane_wdata;
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      follow_write[p] = (follow_raise_q[p] || follow_lower_q[p]) && tb_i.run &&
+          (tb_i.slot == SlotW'(0));
+      word = lane_wen[p][0] ? lane_wdata[p][0] : tap_q[p][0];
+      scaled = follow_raise_q[p] ?
+          $signed({word[DfeRegW-1], word}) + ($signed({word[DfeRegW-1], word}) >>> FollowShift) :
+          $signed({word[DfeRegW-1], word}) - ($signed({word[DfeRegW-1], word}) >>> FollowShift);
+      if (follow_write[p] && !lms_slc_owned_i[LanesPerPair*p]) begin
+        tap_wen[p][0] = 1'b1;
+        if (scaled > ScaleW'(smax(DfeRegW))) begin
+          tap_wdata[p][0] = DfeRegW'(smax(DfeRegW));
+        end else if (scaled < ScaleW'(smin(DfeRegW))) begin
+          tap_wdata[p][0] = DfeRegW'(smin(DfeRegW));
+        end else begin
+          tap_wdata[p][0] = scaled[DfeRegW-1:0];
+        end
       end
     end
   end

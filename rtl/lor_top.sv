@@ -130,6 +130,7 @@ module lor_top
   logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef;
   logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef;
   logic [DfeLmsLanes-1:0] lms_slc_wen;
+  logic [DfeLmsLanes-1:0] lms_slc_owned;
 
   csr_status_t dp_csr_status;
 
@@ -236,6 +237,8 @@ module lor_top
       .align_slc_status_i(align_all_status),
       .ffe_slc_soft_s8_i(ffe_all_soft_s8),
       .rxf_slc_clip_block_i(rxf_slc_clip_block_q),
+      .rxf_slc_gain_i(rxf_csr_gain_q),
+      .seq_slc_restart_i(seq_all_restart_q),
       .slc_all_out_s9_o(slc_all_out_s9),
       .slc_all_qualify_o(slc_all_qualify),
       .slc_mon_realign_block_o(slc_mon_realign_block),
@@ -243,7 +246,8 @@ module lor_top
       .slc_lms_dec_hist_s9_o(slc_lms_dec_hist_s9),
       .slc_lms_coef_o(slc_lms_coef),
       .lms_slc_coef_i(lms_slc_coef),
-      .lms_slc_wen_i(lms_slc_wen)
+      .lms_slc_wen_i(lms_slc_wen),
+      .lms_slc_owned_i(lms_slc_owned)
   );
 
   // Shared LMS engine
@@ -277,6 +281,7 @@ module lor_top
       .slc_lms_coef_i(slc_lms_coef),
       .lms_slc_coef_o(lms_slc_coef),
       .lms_slc_wen_o(lms_slc_wen),
+      .lms_slc_owned_o(lms_slc_owned),
       .csr_lms_coef_req_i(csr_lms_coef_req),
       .lms_csr_coef_rsp_o(lms_csr_coef_rsp)
   );

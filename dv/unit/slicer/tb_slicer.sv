@@ -79,6 +79,8 @@ module tb_slicer
       .align_slc_status_i(status),
       .ffe_slc_soft_s8_i(soft_i),
       .rxf_slc_clip_block_i(clip_block_i),
+      .rxf_slc_gain_i('0),
+      .seq_slc_restart_i(1'b0),
       .slc_all_out_s9_o(out),
       .slc_all_qualify_o(qualify_o),
       .slc_mon_realign_block_o(realign_block_o),
@@ -86,7 +88,8 @@ module tb_slicer
       .slc_lms_dec_hist_s9_o(dec_hist_o),
       .slc_lms_coef_o(coef_o),
       .lms_slc_coef_i(coef_i),
-      .lms_slc_wen_i(wen_i)
+      .lms_slc_wen_i(wen_i),
+      .lms_slc_owned_i('0)
   );
 
   always_comb begin
