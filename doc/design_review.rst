@@ -672,3 +672,117 @@ written rules through window by window afterwards and found R5-1 to R5-10.
      - Low
      - The interface states 4 to 5 symbols.
      - Document change
+
+Review of the symbol alignment
+------------------------------
+
+A reviewer with only the requirements, the plan, the specification and the
+interface document worked the symbol alignment rules through window by
+window (moves at deskew depths 0 and 12, moves next to realignments,
+restarts, retrains, quiet, soft reset, window accesses and updates around a
+move, the settle conditions and the check's hysteresis) and found R6-1 to
+R6-10. No case was run for the review itself. The cases that held are not
+listed here: depths within 0 to 14 and 16 entries, updates in flight, window
+writes carried from ``T_d + 1``, restart, retrain, quiet and soft reset around
+a move, and overlapping blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - Master role. A move whose depth change lands on the edge of a forward
+       realignment's missing write (or a backward one's double write) sets
+       one FIFO to its new depth while the other three are a symbol short
+       (or over), so no second read drains it and that lane stays a symbol
+       off into data mode. At depth 14 the next backward realignment then
+       needs 17 entries.
+     - High
+     - Not fixed. Listed in the README known issues. The fix is to carry the
+       move down the write side as a realignment is carried (a placeholder
+       for -1, a skipped write for +1, at the edge that writes the first
+       index decided on the moved taps), or at least to step the read
+       pointer by the change in depth.
+     - None. Moves come before data, and the master role rarely crosses in
+       training, but nothing forbids it
+   * - R6-2
+     - A pair that slides back after a move by -1 decides on its old
+       alignment while ``ALIGN`` reads -1, so its lane is a symbol late at
+       the PCS. The check asks for -1 again, which is refused, and the
+       export check and MSE alarm see a good pair.
+     - High
+     - Mostly removed by the fix of R6-3, which stopped the slide-backs in
+       every start of the pair-skew stimulus. Detecting a slide-back (the
+       check asking again for the direction just taken) and returning
+       ``a_p`` to 0 without touching a tap is not built. Listed in the
+       README known issues.
+     - ``align_starts.py`` (every start checks the lanes against the
+       partner), ``test_align_short``
+   * - R6-3
+     - After a move by -1 the gain loop raises the gain by the ratio of the
+       two samples within about 150 windows, while DFE tap 1 needs over
+       1,000 windows, so the eye closes before tap 1 follows.
+     - High
+     - DFE tap 1 follows the gain in eighths for 4,095 windows after a move
+       by -1 (specification, The move).
+     - Model test ``test_model_gain_race.py``, ``align_starts.py``
+       (pair-skew stimulus held at 7 of 7 starts, 3 of 7 before) and
+       ``test_align_short``, which moves bit-exact but still fails its
+       decision check (README known issues). The slicer unit bench has no
+       case of the rule yet
+   * - R6-4
+     - ``FREEZE`` does not stop a move, so a burst read of a frozen FFE or
+       DFE can straddle a move and read one word twice.
+     - Medium
+     - Not fixed. Listed in the README known issues. The fix is no active
+       check while ``GROUP_FFE.FREEZE`` or ``GROUP_DFE.FREEZE`` is held.
+     - None
+   * - R6-5
+     - Right after a move by +1 tap ``M + 1`` holds the old main value, so
+       the ``f - g`` condition is met at once, and a stale precursor can
+       send the pair back by -1.
+     - Medium
+     - Not fixed. Listed in the README known issues with the move by +1
+       that does not retrain.
+     - ``test_align_plus`` (expected to fail)
+   * - R6-6
+     - ``GROUP_DFE`` resets with ``START`` 3, while the sequencer table read
+       as if the DFE started in the DFE state.
+     - Medium
+     - The specification now says that the table gives the order and that
+       the reset values start the DFE with the FFE.
+     - Document change
+   * - R6-7
+     - A move runs its lane one symbol off for the deskew depth plus 3 to 5
+       windows and then repeats or skips a second symbol, where the
+       interface promised one repeated or skipped symbol.
+     - Low
+     - Not fixed. Training carries no data. The write-side rule of R6-1
+       would remove it.
+     - None
+   * - R6-8
+     - A window write served in ``T_d + 1`` is overwritten, cleared or moved
+       to the next address by the move, with no row in the interface.
+     - Medium
+     - Not fixed. Listed in the README known issues. The interface needs the
+       row, or the carry could start from slots in ``T_d``.
+     - None
+   * - R6-9
+     - The slave-role settle condition reads "released", which never sets
+       with ``TED_HOLD.LEVEL`` 0.
+     - Low
+     - Not fixed. Listed in the README known issues. It should use the
+       term of ``FREQ_LOCKED`` (``LEVEL`` 0 or released).
+     - None
+   * - R6-10
+     - ``CTRL.REF_PAIR`` written outside idle is forbidden only in the
+       specification, and a pair that has moved can then become the
+       reference with ``a_p`` not 0.
+     - Low
+     - Not fixed. Listed in the README known issues.
+     - None

@@ -75,9 +75,9 @@ def test_align_depths():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_depths")
 
 
-@pytest.mark.xfail(reason="with the LMS steps rounding halves away from zero, pair 1 at SKEW 0 "
-                   "moves by -1 but does not retrain (its gain outruns DFE tap 1) and decides "
-                   "45 % of the partner's symbols right; the design matches the model", strict=False)
+@pytest.mark.xfail(reason="pair 1 at SKEW 0 moves by -1 and, also with DFE tap 1 following "
+                   "the gain, retrains to only 69 % of the partner's symbols right; the design "
+                   "matches the model", strict=False)
 def test_align_short():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_short")
 

@@ -65,7 +65,7 @@ computation on the plant.
 | `test_random_closed_loop[1-4]` | reduced | 4,000 windows on a 1 to 10 m channel with random skew, map, polarity, clip bursts, impulses and low-power requests | 50 to 150 s |
 | `test_pair_skew_startup` | reduced | Pair 1 two and a half symbols behind the reference pair, pairs 2 and 3 by a half and one and a half, deskewed by `SKEW`. Short start-up and 1,200 data windows in data mode on every pair | 92 s |
 | `test_align_depths` (slow) | reduced | Pair 1 twelve and a half symbols and pair 2 half a symbol behind the reference pair on 1 m, deskewed at `SKEW` 0 and 12. Start-up of about 82,000 windows with `ALIGN_CTRL` 0x0014_0541 (ENABLE, DWELL 4, MINUS 5, LEVEL 0, PLUS 20, SETTLE 0). Both pairs move by -1 in the FFE or NEXT state (FIFO depths 2 and 14), `ALIGN` read on both sides of each move, `ALIGN` and `ALIGN_DONE` in data mode, 99 % of the last 800 data decisions of every pair match the partner and every lane carries the partner symbol that the channel's deskew at the end puts there (see below) | 845 to 869 s processor, 83,270 windows (moves in windows 39,794 and 39,850, data from 82,068, channel deskew 13 / 0 / 12 / 13 at the end) |
-| `test_align_short` | reduced | The same moves in a short start-up with the timing loop never started: pair 2 arrives 0.63 of a symbol before the reference pair and pair 1 twelve symbols after pair 2, `SKEW` 12 / 0 / 12 / 12, fast canceller and FFE steps and `ALIGN_CTRL.MINUS` 7. Pairs 1 and 2 move by -1 in the FFE state, the checks of `test_align_depths` apply and the channel's deskew must still be the one written, so every lane carries the same partner symbol. Marked expected to fail: since the LMS steps round halves away from zero, pair 1 moves but does not retrain and decides 45 % of the partner's symbols right, with the design matching the model in every window (README known issues) | 163 to 178 s processor, 14,762 windows (moves in windows 7,138 and 7,154) |
+| `test_align_short` | reduced | The same moves in a short start-up with the timing loop never started: pair 2 arrives 0.63 of a symbol before the reference pair and pair 1 twelve symbols after pair 2, `SKEW` 12 / 0 / 12 / 12, fast canceller and FFE steps and `ALIGN_CTRL.MINUS` 7. Pairs 1 and 2 move by -1 in the FFE state, the checks of `test_align_depths` apply and the channel's deskew must still be the one written, so every lane carries the same partner symbol. Marked expected to fail: since the LMS steps round halves away from zero, pair 1 moves but does not retrain. With DFE tap 1 following the gain after the move it decides 69 % of the partner's symbols right (45 % before), and the scoreboard found no difference between the design and the model before the final check (README known issues) | 163 to 178 s processor, 14,762 windows (moves in windows 7,138 and 7,154) |
 | `test_align_plus` | reduced | Pairs 1 and 2 arrive 0.72 of a symbol after the reference pair and pair 1 twelve symbols later still, `SKEW` 12 / 0 / 12 / 12. Short start-up with the timing loop running from the FFE state at `TED_KP` 6 and `TED_KI` 16 (`LOOP_GAIN` 0x1006_060A), a 16,000-window FFE state and `ALIGN_CTRL` 0x0002_0041 (ENABLE, DWELL 4, MINUS 0, LEVEL 0, PLUS 2, SETTLE 0). The loop moves the phase until the two pairs' trained sample lies ahead of a larger one, and both move by +1 in the FFE state (FIFO depths 0 and 12). The checks of `test_align_depths` apply. Marked expected to fail: the moved pairs' digital gain runs down to 0 and they decide 7 % of the partner's symbols right, with the design matching the model in every window (README known issues) | 214 to 230 s wall, 218 to 241 s processor, 24,762 windows (moves in windows 15,026 and 17,382, data from 23,560, channel deskew 13 / 0 / 12 / 13 at the end) |
 | `test_quiet_after_drift` | reduced | Quiet with a silent partner while our echo drifts by 3 %, then refresh with the MSE alarm armed at four times the settled MSE. No retrain, restart or alarm | 96 s |
 | `test_modulo_wrap` | reduced | 400 partner symbols of +15 and -15 in data mode, soft values beyond the modulo boundary on every pair | 80 s |
