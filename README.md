@@ -178,7 +178,7 @@ taken on the channel before it.
 | Slave role at +/-100 ppm: start-up, 100,000 data windows held, decisions following | every length at both offsets | with the frequency acquisition and the reset values, seed 1: 1 m PASS at +100, -100 and 0 ppm, 100 m PASS at +100, -100 and 0 ppm (at most 0.90 % symbol errors), 30 m FAIL at every offset (+100 ppm: 93 % symbol errors on pair 3, -100 and 0 ppm: no data state, the export check restarts). 100 m seed 2: PASS at both offsets. 100 m seed 3: PASS at +100 ppm (3.7 % at the end, pair 2 at 26.2 dB), FAIL at -100 ppm (5.8 %, pair 2 at 25.5 dB), while the same channel at 0 ppm reaches no data state on this design and on the one before. 30 m seed 2 PASS at both offsets, seed 3 PASS at +100 ppm and FAIL at -100 ppm (pair 3). 1 m seeds 2 and 3: PASS at both offsets. With the partner on our frequency, 30 and 100 m of seed 2 PASS. The double-precision model passes 1 and 100 m at both offsets | `jitter.py --lengths 1,30,100 --ppm 100,-100,0`, `jitter.py --seeds 2,3`, `jitter.py --kind float --lengths 1,100` (runs in `dv/targets/README.rst`) |
 | Recovered-phase jitter at +/-100 ppm, 100 m | at most 1/64 UI rms, trend matching the offset | PASS: 0.00073 UI rms with a trend of -100.00 ppm at +100 ppm, 0.00090 UI rms and +100.01 ppm at -100 ppm (seed 1, this landing's reset values). Seeds 2 and 3 on the previous landing: 0.00080 to 0.00091 UI rms, trends within 0.01 ppm | `jitter.py --lengths 100 --ppm 100,-100` |
 | Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows with the partner silent: PASS with our echo unchanged and with it drifting 1 % over the quiet (the phase moved -0.0015 UI against the partner, then at most 0.05 % symbol errors). With a 2 % echo drift, the script's default, the link is lost (93 %), on this design and on the one before. Retrain with the register durations: PASS (320,002 windows, the phase moved +0.0023 UI over the echo state, then 1.05 % symbol errors). Retrain with the shortened phases of the script: FAIL, no data state within its budget | `jitter.py --ppm 100 --events --quiet-echo-gain 1.0` (and `1.01`, and the default 1.02), `jitter.py --ppm 100 --events --quiet 0 --retrain reset` |
-| Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with the reset values and the LMS steps rounding halves away from zero, 1 m: pairs 1 to 3 move by -1 on seeds 1 to 3 with no symbol errors, seeds 2 and 3 PASS, seed 1 FAIL by 0.30 dB on pair 1 (45.37 / 46.46 / 46.01 dB against 45.7 / 45.5 / 43.4 dB needed). Seed 1 at 30 m: FAIL (no move, as the bound wants, pairs 1 to 3 short by 1.2 to 2.0 dB), 100 m PASS (no move). Before the rounding change, seeds 1 to 3 at every length held data mode on every pair, the 1 m pairs moved on every seed and missed by up to 3.9 dB, 30 m missed by up to 3.5 dB and 100 m passed but for pair 2 of seed 3 (0.7 dB) | `snr.py --half-skew --against-bound --models fixed` (runs in `dv/targets/README.rst`) |
+| Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with the reset values, DFE tap 1 following the gain after a move by -1 and the LMS steps rounding halves away from zero, 1 m: pairs 1 to 3 move by -1 on seeds 1 to 3 and every seed PASSES (seed 1 pair 1 at 45.97 dB against 45.67 needed, 0.30 dB short before the rule). 30 m: no move, data mode held, FAIL on seeds 1 to 3 (pairs 1 to 3 short by up to 3.1 dB). 100 m: no move, PASS on seeds 1 and 2, seed 3 pair 2 short by 0.7 dB | `snr.py --half-skew --against-bound --models fixed` (runs in `dv/targets/README.rst`) |
 | Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
 | Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
@@ -285,13 +285,14 @@ restart counter and missed six whose X never reaches an output.
 
 | Issue | Reason |
 | --- | --- |
-| The 30 m link of channel seed 1 is lost at every partner offset, also with the partner on our frequency | Pairs 1 to 3 of that channel sit 0.43, 0.43 and 0.37 UI behind the reference pair. At 30 m the bound wants no move there, and the alignment check makes none: traced at -100 ppm, the pairs train to an MSE near 4,000 by window 88,064 and lose it within 10,000 windows after the timing loop is released, as the phase moves on to the training point (+100 ppm: pair 3 at 24.1 dB with 93 % symbol errors, -100 and 0 ppm: no data state). From window 149,000 pair 3's digital gain has run down to 0, its MSE reads 0 and its taps stop changing, so the export check cannot see the lost pair. The fix belongs to the loop's release or to training, not to the alignment. Seeds 2 and 3 at 30 m hold at +100 ppm, and seed 2 at -100 ppm |
+| The 30 m link of channel seed 1 is lost at every partner offset, also with the partner on our frequency | Located, not fixed. The double-precision model loses it too. Pairs 1 to 3 sit 0.37 to 0.43 of a symbol behind the reference pair and train on one sample. The phase then moves on (a half-symbol step of the hold, then 0.3 to 0.8 UI to the training point after the release), so a pair ends on the leading sample of its pulse with a later sample up to 2.3 times larger. Its FFE needs no precursor there, so the alignment check sees nothing, DFE tap 1 climbs past the cursor, one wrong decision starts a burst the pair never leaves and its gain runs down to 0, where its MSE reads 0 and the export check cannot see it. A check that asks for +1 when DFE tap 1 reaches `PLUS` sixteenths of the training level held seed 1 at 0 and +/-100 ppm in both models but lost 30 m seed 2, so it is not made (`dv/targets/README.rst`, Pairs near half a symbol at 30 m) |
 | Pair 2 of the 100 m channel of seed 3 reaches only 25 to 26 dB | In the slave role it holds at +100 ppm (3.7 % symbol errors at the end) and misses at -100 ppm (5.8 %, over the 5 % scoring limit). With the partner on our frequency the same channel reaches no data state within 400,000 windows, with this landing's design and with the one before it (`jitter.py --lengths 30,100 --seeds 3 --ppm 0` on both), and 30 m of seed 3 misses too (up to 37 % after the switch). Not located |
 | A quiet in which our echo drifts by 2 % loses the 100 m link | After refresh the drifted echo leaves residue about 30 dB under the far-end signal (2 % of an echo 4.1 dB above it at 100 m), the decision-directed cancellers and gain loop do not pull back from the errors, and the gain runs away (`jitter.py --ppm 100 --events`, 93 % symbol errors at +100 and -100 ppm, this design and the one before). With 1 % or no drift the quiet holds the link. The previous records of a 2 % quiet holding were taken on the channel before its echo grew to 1,024 taps, and the cause of the difference is not located |
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
-| Pairs half a symbol behind the reference pair miss the SNR criterion at 1 and 30 m | With the reset values they hold data mode at every length on seeds 1 to 3. At 1 m seed 1 pair 1 misses by 0.30 dB after the LMS rounding change (3.4 dB before), while seeds 2 and 3 now pass. 30 and 100 m were re-run with it on seed 1 only. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 stay 1.2 to 2.0 dB short, because the bound gains about 2.5 dB at half skew while the model stays near its 30 m level. The double-precision model also missed at 1 m (by 2.0 and 2.1 dB, before the rounding change), so part of it is not a fixed-point effect. Not located |
-| A pair that moves by -1 can fail to retrain, so `test_align_short` fails and `pair_skew_link` passes only at its start window | In `test_align_short` (short start-up, loop never started) pair 1 at `SKEW` 0 moves by -1 in the same window in the design and the model, and then decides only 45 % of the partner's symbols right, since the LMS rounding change. It passed on this landing before that change and is marked expected to fail. After the move the gain loop raises the pair's gain 1.6 to 1.8 times within about 150 windows, while DFE tap 1 stays near the training level, and training decisions go 10 to 20 % wrong. In the long reset phases the pairs recover. In the shortened start-up of `pair_skew_link` (its `ALIGN_CTRL` 0x0114_0181 is scaled to those phases) the model held the link at three of six start windows, and the bench's start is one of them (pair 2 decides 99.0 % right, the limit). A DFE tap 1 that follows the gain from the move on made the moved pairs retrain at seven of seven starts on a scratch copy of the model and is not made (`dv/targets/README.rst`, A rising gain after a move by -1). `test_align_plus` in `make test` reaches a move by +1 at the top level, at `SKEW` 0 and 12 and bit-exact with the model, but it is marked expected to fail because the moved pairs do not retrain either. The move is asked for at 1/8 of the main tap (`PLUS` 2), since the DFE and the gain follow a pair held ahead of its peak and its precursor reached only 0.2 of the main tap in the model. The move then keeps the old main value in tap M + 1 beside the new main tap, and in the model runs we traced the gain loop ran the pair's digital gain down to 0 within 500 windows. The moved pairs decide 7 % of the partner's symbols right (`dv/targets/README.rst`, A move by +1 in the top-level bench) |
+| Pairs half a symbol behind the reference pair miss the SNR criterion at 30 m, and at 100 m on seed 3 | Data mode holds at every length on seeds 1 to 3. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 miss by up to 3.1 dB (seed 2), and the double-precision model misses too (pairs 2 and 3 of seed 1 by 0.7 and 0.3 dB). The gap is the FFE's adaptation: a first precursor left at the timing target on pairs that adapt tap 3 (1.6 to 2.4 dB) and a tail not shortened past the precoder taps (0.9 to 1.6 dB), located with `stages.py`. An FFE `MU_TRACK` of 10 instead of 12 made 30 m seed 1 pass, but it was tried on that channel only and the reset value is unchanged (`dv/targets/README.rst`, The 30 m gap). At 100 m pair 2 of seed 3 misses by 0.7 dB |
+| `test_align_short` fails: its pair 1 moves by -1 and does not retrain | After a move by -1 DFE tap 1 now follows the gain in eighths for 4,095 windows (specification, The move), which made the reduced `pair_skew_link` stimulus hold at 7 of 7 start windows in the model (3 of 7 before) and the 1 m half-skew runs pass. In `test_align_short` pair 1 still decides only 69 % of the partner's symbols right (45 % before), bit-exact with the model. In the model the starts that still fail have a pair that moves late (4,000 windows before data) or never, which the rule cannot help (`dv/targets/README.rst`, A rising gain after a move by -1). The test passed before the LMS rounding change. The slicer unit bench has no case of the rule yet and no checker assertion covers it, so the RTL is checked only by that top-level run and the rest of `make test`. `test_align_plus` reaches a move by +1 at `SKEW` 0 and 12, bit-exact, but with `PLUS` 2 only, and the moved pairs' gain runs down to 0 (7 % right), so it is marked expected to fail too. No model run reached a move by +1 at the reset `PLUS` |
+| Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-2, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). A pair that slides back after a move keeps `ALIGN` at -1 and its lane a symbol late (R6-2). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
