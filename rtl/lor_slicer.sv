@@ -286,6 +286,7 @@ module lor_slicer
   // Write-back of tap 1, where a window write or the clear round wins
   always_comb begin
     logic [DfeRegW-1:0] word;
+    logic signed [ScaleW-1:0] wide;
     logic signed [ScaleW-1:0] scaled;
     tap_wen   = lane_wen;
     tap_wdata = lane_wdata;
@@ -293,9 +294,8 @@ module lor_slicer
       follow_write[p] = (follow_raise_q[p] || follow_lower_q[p]) && tb_i.run &&
           (tb_i.slot == SlotW'(0));
       word = lane_wen[p][0] ? lane_wdata[p][0] : tap_q[p][0];
-      scaled = follow_raise_q[p] ?
-          $signed({word[DfeRegW-1], word}) + ($signed({word[DfeRegW-1], word}) >>> FollowShift) :
-          $signed({word[DfeRegW-1], word}) - ($signed({word[DfeRegW-1], word}) >>> FollowShift);
+      wide = $signed({word[DfeRegW-1], word});
+      scaled = follow_raise_q[p] ? wide + (wide >>> FollowShift) : wide - (wide >>> FollowShift);
       if (follow_write[p] && !lms_slc_owned_i[LanesPerPair*p]) begin
         tap_wen[p][0] = 1'b1;
         if (scaled > ScaleW'(smax(DfeRegW))) begin
@@ -315,7 +315,7 @@ module lor_slicer
   localparam logic [DfeRegW-1:0] CursorTapReg = DfeRegW'(Pam2Level << DfeFracW) << GuardW;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_tap_pair
-    assign tap_move[p] = align_slc_move_i.apply[p] && !align_slc_move_i.later[p] && tb_i.win_edge;
+    assign tap_move[p] = move_earlier[p] && tb_i.win_edge;
 
     for (genvar k = 0; k < DfeTaps; k++) begin : g_tap
       logic [DfeRegW-1:0] tap_moved;
