@@ -63,7 +63,19 @@ module lor_slc_pair
     end
   end
 
-  assign slc_lms_dec_hist_s9_o = sign_hist_q[DfeTaps:1];
+  // The regressor is the history the index was sliced with. A data-mode index
+  // shifts nothing in, so its regressor starts at bit 0.
+  logic out_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_held_q <= 1'b0;
+    end else if (tb_win_edge_i) begin
+      out_held_q <= seq_slc_mode_i == SlcData;
+    end
+  end
+
+  assign slc_lms_dec_hist_s9_o = out_held_q ? sign_hist_q[DfeTaps-1:0] : sign_hist_q[DfeTaps:1];
 
   // Taps 2 to 24 against a(n-2) .. a(n-24), one cycle ahead of the slice.
   // A negated tap is its complement plus one, and the ones enter as rows of
@@ -74,6 +86,7 @@ module lor_slc_pair
   localparam longint LookOffsets = longint'(DfeTaps) * TapOffset - TapOffset;
   localparam logic [DfeSumW-1:0] LookBias = DfeSumW'((longint'(1) <<< (DfeFracW - 1)) - LookOffsets);
 
+  logic [DfeTaps-2:0] look_hist;
   logic [LookRows-1:0][DfeSumW-1:0] look_rows;
   logic [DfeSumW-1:0] look_sum;
   logic [DfeSumW-1:0] look_carry;
@@ -81,12 +94,23 @@ module lor_slc_pair
   logic [DfeSumW-1:0] look_carry_q;
   logic [DfeW-1:0] first_tap_q;
 
+  // Entries 2 to 24 of the next index. The edge that ends this window shifts
+  // only in training, so in a data-mode window entry j is still bit j - 1,
+  // and a residual-mode window leaves every entry at +1.
+  always_comb begin
+    unique case (seq_slc_mode_i)
+      SlcData: look_hist = sign_hist_q[DfeTaps-1:1];
+      SlcTraining: look_hist = sign_hist_q[DfeTaps-2:0];
+      default: look_hist = '0;
+    endcase
+  end
+
   always_comb begin
     logic [DfeW-1:0] biased_tap;
     for (int unsigned k = 2; k <= DfeTaps; k++) begin
-      biased_tap = dfe_slc_tap_i[k-1] ^ {DfeW{sign_hist_q[k-2]}} ^ DfeW'(TapOffset);
+      biased_tap = dfe_slc_tap_i[k-1] ^ {DfeW{look_hist[k-2]}} ^ DfeW'(TapOffset);
       look_rows[2*(k-2)] = DfeSumW'(biased_tap);
-      look_rows[2*(k-2)+1] = DfeSumW'(sign_hist_q[k-2]);
+      look_rows[2*(k-2)+1] = DfeSumW'(look_hist[k-2]);
     end
     look_rows[LookRows-1] = LookBias;
   end

@@ -82,7 +82,8 @@ class SlicerModel:
     """Slices one index per window for every pair, from the specification."""
 
     def __init__(self):
-        self.a_hist = [deque([1] * (DFE_TAPS + 1), maxlen=DFE_TAPS + 1) for _ in range(NUM_PAIRS)]
+        # Entries 1 to 24 of the decision history, newest first
+        self.a_hist = [deque([1] * DFE_TAPS, maxlen=DFE_TAPS) for _ in range(NUM_PAIRS)]
         self.x_hist = [deque([0] * DFE_TAPS, maxlen=DFE_TAPS) for _ in range(NUM_PAIRS)]
         self.switch_index = None
         self.last_state = IDLE
@@ -132,8 +133,10 @@ class SlicerModel:
             s = soft[p]
             b = taps[p]
             out = dict(sign=0, erasure=0, valid=int(n >= 0))
+            # The DFE regressor of this index is the history it is sliced with
+            regressor = list(self.a_hist[p])
             if mode == TRAINING:
-                dfe = sum(b[k] * self.a_hist[p][k] for k in range(DFE_TAPS))
+                dfe = sum(b[k] * regressor[k] for k in range(DFE_TAPS))
                 z = s - rnd(dfe, DFE_FRACTION)
                 self.count_sum(s, dfe)
                 a = 1 if z >= 0 else -1
@@ -149,8 +152,9 @@ class SlicerModel:
                            err=sr - d, dec=d // 64)
             else:
                 out.update(soft=s, unreduced=0, rebuilt=0, err=s, dec=0)
-                for k in range(DFE_TAPS + 1):
+                for k in range(DFE_TAPS):
                     self.a_hist[p][k] = 1
+                regressor = list(self.a_hist[p])
             self.x_hist[p].appendleft(out["rebuilt"])
             # Residual-mode errors are never impulses
             impulse = (n >= 0 and mode != RESIDUAL and threshold != 0
@@ -159,6 +163,6 @@ class SlicerModel:
             out["qualify"] = int(n >= 0 and (mode != RESIDUAL or state == ECHO)
                                  and not impulse and not switch)
             out["mode"] = mode
-            out["dec_hist"] = [int(self.a_hist[p][k] < 0) for k in range(1, DFE_TAPS + 1)]
+            out["dec_hist"] = [int(a < 0) for a in regressor]
             results.append(out)
         return results

@@ -162,8 +162,10 @@ class Bench:
                 self.block_count[blocked] += 1
             key = (exp["mode"], exp["qualify"], exp["impulse"])
             self.mode_count[key] = self.mode_count.get(key, 0) + 1
-            self.seen.append((window - 9, p, {k: field(values[port], p, width, k in SIGNED_FIELDS)
-                                              for k, port, width in FIELDS}))
+            seen_out = {k: field(values[port], p, width, k in SIGNED_FIELDS)
+                        for k, port, width in FIELDS}
+            seen_out["dec_hist"] = seen_hist
+            self.seen.append((window - 9, p, seen_out))
 
     def check_readback(self, window, slot):
         coef = int(self.dut.coef_o.value)
@@ -589,3 +591,64 @@ async def data_switch_with_alignment(dut):
         seen = {n: out for n, q, out in bench.seen if q == p}
         assert seen[n_p - 1]["dec"] in (8, -8) and seen[n_p]["dec"] % 2 == 1, \
             f"pair {p} did not switch at index {n_p}"
+
+
+def slice_kind(out):
+    """Slicer mode of a seen result, from its decision."""
+    if out["dec"] == 0:
+        return RESIDUAL
+    return DATA_MODE if out["dec"] % 2 else TRAINING
+
+
+@cocotb.test()
+async def dfe_history_after_data(dut):
+    """Retrains after data mode and after a single echo window use the history as held.
+
+    The history holds through data mode, so the first training index after a
+    retrain reads a(m), a(m-1), .. of the last training index m, and the
+    regressor of every data-mode index starts at a(m). In the second data
+    episode pair 0 spends exactly one window in data mode. A single echo
+    window sets the history to +1 right before training starts again."""
+    rng = random.Random(83)
+    plan = [(IDLE, 4), (ECHO, 6), (FFE, 40), (EXPORT, 10), (DATA, 45), (FFE, 40), (ECHO, 1),
+            (FFE, 30), (EXPORT, 10), (DATA, 28), (FFE, 30), (EXPORT, 10), (DATA, 40), (ECHO, 1),
+            (FFE, 30)]
+    states = states_from(plan)
+    sc = Scenario(states, skews=(0, 4, 9, 12))
+    sc.preload(rng, 0, [256, 128, 64, 256])
+    for w in range(len(states)):
+        for p in range(NUM_PAIRS):
+            if states[w] == DATA:
+                sc.soft[w][p] = rng.randrange(-1500, 1500)
+            else:
+                sc.soft[w][p] = rng.choice((-512, 512)) + rng.randrange(-400, 400)
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 1, 0): 4 * 150, (DATA_MODE, None, 0): 4 * 30})
+
+    # The regressor rule on the seen decisions, around every change of mode
+    counts = {"data_to_training": 0, "single_data": 0, "residual_to_training": 0}
+    for p in range(NUM_PAIRS):
+        seen = {n: out for n, q, out in bench.seen if q == p}
+        indices = sorted(n for n in seen if n >= 0)
+        run = 0
+        for n in indices[1:]:
+            kind, before = slice_kind(seen[n]), slice_kind(seen[n - 1])
+            if kind == DATA_MODE:
+                run = run + 1 if before == DATA_MODE else 1
+                held = seen[n - 1]["dec_hist"] if before == DATA_MODE else \
+                    [seen[n - 1]["sign"]] + seen[n - 1]["dec_hist"][:-1]
+                assert seen[n]["dec_hist"] == held, f"pair {p} index {n}: data-mode regressor"
+            elif kind == TRAINING and before == DATA_MODE:
+                counts["data_to_training"] += 1
+                counts["single_data"] += run == 1
+                assert seen[n]["dec_hist"] == seen[n - 1]["dec_hist"], \
+                    f"pair {p} index {n}: first training regressor after data mode"
+            elif kind == TRAINING and before == RESIDUAL:
+                counts["residual_to_training"] += 1
+                assert seen[n]["dec_hist"] == [0] * DFE_TAPS, \
+                    f"pair {p} index {n}: first training regressor after residual mode"
+    dut._log.info(f"mode changes {counts}")
+    assert counts["data_to_training"] == 2 * NUM_PAIRS, f"mode changes {counts}"
+    assert counts["single_data"] == 1, f"mode changes {counts}"
+    assert counts["residual_to_training"] == 3 * NUM_PAIRS, f"mode changes {counts}"
