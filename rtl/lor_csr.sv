@@ -473,6 +473,7 @@ module lor_csr
       .pwdata_i(pwdata_i),
       .pstrb_i(pstrb_i),
       .transfer_start_i(psel_i && !complete),
+      .ctrl_ref_pair_i(regs_q[RegCtrl][CtrlRefPair+:PairIdxW]),
       .dp_csr_ready_i(dp_csr_ready_i),
       .lms_csr_coef_rsp_i(lms_csr_coef_rsp_i),
       .csr_lms_coef_req_o(csr_lms_coef_req_o),

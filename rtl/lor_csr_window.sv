@@ -12,6 +12,7 @@ module lor_csr_window
     input logic [31:0] pwdata_i,
     input logic [3:0] pstrb_i,
     input logic transfer_start_i,
+    input logic [PairIdxW-1:0] ctrl_ref_pair_i,
     input logic dp_csr_ready_i,
     input coef_rsp_t lms_csr_coef_rsp_i,
     output coef_req_t csr_lms_coef_req_o,
@@ -61,9 +62,11 @@ module lor_csr_window
   assign window_hit_o = paddr_i[WindowBit];
   assign window_refuse_o = !(index_valid && strobe_valid && dp_csr_ready_i);
 
-  // Held request
+  // Held request. No register write completes between the issue cycle and
+  // the end of the transfer, so the REF_PAIR taken here is that of cycle A.
   logic req_q;
   logic write_q;
+  logic [PairIdxW-1:0] ref_pair_q;
   logic [CoefIndexW-1:0] index_q;
   logic [31:0] wdata_q;
   logic issue;
@@ -85,10 +88,12 @@ module lor_csr_window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
+      ref_pair_q <= '0;
       index_q <= '0;
       wdata_q <= '0;
     end else if (issue) begin
       write_q <= pwrite_i;
+      ref_pair_q <= ctrl_ref_pair_i;
       index_q <= index;
       wdata_q <= pwdata_i;
     end
@@ -96,6 +101,7 @@ module lor_csr_window
 
   assign csr_lms_coef_req_o.req = req_q;
   assign csr_lms_coef_req_o.write = write_q;
+  assign csr_lms_coef_req_o.ref_pair = ref_pair_q;
   assign csr_lms_coef_req_o.index = index_q;
   assign csr_lms_coef_req_o.wdata = wdata_q;
 

@@ -17,7 +17,7 @@ module lor_lms_window
     input logic [RoundW-1:0] round_pos_i,
     input logic hold_line_i,
     input logic [NumPairs-1:0] hold_pair_i,
-    // Only the reference pair and the pair map are used
+    // Only the pair map is used
     /* verilator lint_off UNUSEDSIGNAL */
     input csr_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -117,7 +117,7 @@ module lor_lms_window
       pair_map_q <= '0;
     end else if (accept) begin
       raw_q <= csr_lms_coef_req_i;
-      ref_pair_q <= cfg_i.ref_pair;
+      ref_pair_q <= csr_lms_coef_req_i.ref_pair;
       pair_map_q <= cfg_i.pair_map;
     end
   end

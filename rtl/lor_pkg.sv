@@ -431,10 +431,13 @@ package lor_pkg;
   } irq_events_t;
 
   // Coefficient window between lor_csr and lor_lms. The request is held from
-  // the APB setup phase until done, which is high for one cycle.
+  // the APB setup phase until done, which is high for one cycle. It carries
+  // the register's CTRL.REF_PAIR, because the configuration copy takes a CTRL
+  // write only at a later window edge.
   typedef struct packed {
     logic req;
     logic write;
+    logic [PairIdxW-1:0] ref_pair;
     logic [CoefIndexW-1:0] index;
     logic [31:0] wdata;
   } coef_req_t;

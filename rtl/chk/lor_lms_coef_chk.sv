@@ -288,7 +288,7 @@ module lor_lms_coef_chk
         refused_q <= csr_lms_coef_req_i.write && request_target.kind == KindFfe &&
             (32'(request_target.tap) == FfeMainTap ||
              (32'(request_target.tap) == FfePreTap &&
-              request_target.owner == 4'(cfg_i.ref_pair)));
+              request_target.owner == 4'(csr_lms_coef_req_i.ref_pair)));
         wdata_q <= csr_lms_coef_req_i.wdata;
         target_q <= request_target;
         age_q <= AgeW'(1);

@@ -49,6 +49,7 @@ RW_REGS = {
 }
 
 CTRL = 0x0004
+CTRL_REF_PAIR_LSB = 4
 ALIGN_CTRL = 0x0110
 TED_GEAR = 0x0114
 TED_FREQ = 0x0118
@@ -235,6 +236,7 @@ class CsrModel:
         self.cfg = cfg_word(self.regs)
         self.req = 0
         self.req_write = 0
+        self.req_ref_pair = 0
         self.req_index = 0
         self.req_wdata = 0
 
@@ -308,8 +310,8 @@ class CsrModel:
         return {"pready": pready, "pslverr": error, "prdata": data}
 
     def request(self):
-        return {"req": self.req, "write": self.req_write, "index": self.req_index,
-                "wdata": self.req_wdata}
+        return {"req": self.req, "write": self.req_write, "ref_pair": self.req_ref_pair,
+                "index": self.req_index, "wdata": self.req_wdata}
 
     def step(self, bus, status, dp_ready, clip_event, win_edge, events=0, rsp=None):
         """Advance one clock edge. bus holds psel, penable, pwrite, paddr, pwdata, pstrb."""
@@ -344,6 +346,7 @@ class CsrModel:
         if psel and not complete and self.in_window(addr) and not error and not self.req:
             self.req = 1
             self.req_write = bus["pwrite"]
+            self.req_ref_pair = self.regs[CTRL] >> CTRL_REF_PAIR_LSB & 3
             self.req_index = (addr >> 2) & 0x1FFF
             self.req_wdata = bus["pwdata"]
         elif self.window_end(dp_ready, rsp):

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from csr_model import (CFG_WIDTH, DIAG_CTRL, DIAG_START_BIT, ID_VALUE, IRQ_BITS, IRQ_ENABLE, IRQ_STATUS, MAPPED,
+from csr_model import (CFG_WIDTH, CTRL, DIAG_CTRL, DIAG_START_BIT, ID_VALUE, IRQ_BITS, IRQ_ENABLE, IRQ_STATUS, MAPPED,
                        NUM_PAIRS, RO_ADDRS, RW_REGS, STATUS_WIDTH, CsrModel, Response, Status,
                        cfg_word, strobe_mask, window_index_valid)
 
@@ -103,8 +103,8 @@ class Bench:
 
     def request_seen(self):
         word = int(self.dut.csr_lms_coef_req_o.value)
-        return {"req": word >> 46 & 1, "write": word >> 45 & 1, "index": word >> 32 & 0x1FFF,
-                "wdata": word & 0xFFFFFFFF}
+        return {"req": word >> 48 & 1, "write": word >> 47 & 1, "ref_pair": word >> 45 & 3,
+                "index": word >> 32 & 0x1FFF, "wdata": word & 0xFFFFFFFF}
 
     def check_registered(self, seen):
         m = self.model
@@ -403,7 +403,8 @@ async def window_handshake(dut):
         error = await bench.write(addr, data)
         waits_seen.add(bench.last_waits)
         assert bench.last_waits <= WRITE_DONE_MAX
-        assert bench.lms.requests[count:] == [{"req": 1, "write": 1, "index": index, "wdata": data}]
+        assert bench.lms.requests[count:] == [{"req": 1, "write": 1, "ref_pair": 0, "index": index,
+                                               "wdata": data}]
         main_tap = 0xA000 <= addr < 0xA100 and (addr >> 2) % 16 == FFE_MAIN_TAP
         assert error == int(main_tap), f"{addr:#06x}: PSLVERR {error}"
         seen, error = await bench.read(addr)
@@ -426,6 +427,42 @@ async def window_handshake(dut):
     await bench.write(0x0058, 7)
     assert bench.last_waits == 0
     assert (await bench.read(0x0058)) == (7, 0)
+
+
+@cocotb.test()
+async def window_request_ref_pair(dut):
+    """A window request carries the CTRL.REF_PAIR of the register in its first
+    cycle A, also when the configuration copy has not yet taken it."""
+    bench = Bench(dut, seed=23)
+    await bench.reset()
+    bench.dp_ready = 1
+    await bench.idle(7)
+    copy_behind = 0
+    for value in (1, 0, 2, 3, 1, 0, 3, 2, 0):
+        await bench.idle(value % 3)
+        end_slot = (bench.dp_cycles + 1) % 3
+        old = bench.model.regs[CTRL] >> 4 & 3
+        await bench.write(CTRL, value << 4)
+        addr = 0xA000 + 0x40 * (value ^ 1) + 4 * (FFE_MAIN_TAP - 1)
+        setup = {"psel": 1, "penable": 0, "pwrite": 1, "paddr": addr, "pwdata": 0x155,
+                 "pstrb": 0xF}
+        await bench.cycle(setup)
+        access = dict(setup, penable=1)
+        seen = await bench.cycle(access)
+        request = seen["request"]
+        assert request["req"] == 1 and request["ref_pair"] == value, (end_slot, request)
+        # The copy takes a write ending in slot 1 at the next edge, so it is
+        # still behind in A for writes ending in slot 0 or 2
+        copy = seen["cfg"] >> (CFG_WIDTH - 4) & 3
+        assert copy == (value if end_slot == 1 else old), (end_slot, copy, value, old)
+        copy_behind += int(copy != value)
+        for _ in range(WRITE_DONE_MAX + 2):
+            if seen["pready"]:
+                break
+            seen = await bench.cycle(access)
+        assert seen["pready"] and bench.lms.requests[-1]["ref_pair"] == value
+        await bench.idle(1)
+    assert copy_behind >= 4, copy_behind
 
 
 @cocotb.test()

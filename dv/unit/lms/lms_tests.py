@@ -19,9 +19,11 @@ GAIN_W = 16
 # csr_cfg_t from the top: start, role, ref_pair, 4 skews, then the pair map
 CFG_REF_PAIR_FROM_TOP = 4
 CFG_PAIR_MAP_FROM_TOP = 28
-# coef_req_t is req, write, index, wdata and coef_rsp_t is done, err, rdata
-REQ_W = 47
+# coef_req_t is req, write, ref_pair, index, wdata and coef_rsp_t is done,
+# err, rdata
+REQ_W = 49
 INDEX_W = 13
+REQ_REF_PAIR_LSB = 45
 # realign_t is valid, forward
 REALIGN_VALID_BIT = 1
 # align_move_t is block, carry, apply and later, one bit per pair but carry
@@ -90,6 +92,11 @@ class Scenario:
 
     def restart(self, rng, window):
         return False
+
+    # CTRL.REF_PAIR of the register in the request's first cycle, where the
+    # configuration copy is driven as ref_pair
+    def request_ref_pair(self, bench):
+        return bench.ref_pair
 
     # Coefficient window traffic: None for no access, or (write, index, data, gap)
     def access(self, rng, bench):
@@ -292,11 +299,19 @@ class Bench:
     def start_access(self, cycle, write, index, data):
         key = m.window_key(index, self.pair_map)
         tap = self.tap_by_key.get(key) if key else None
-        access = {"write": write, "index": index, "data": data, "start": cycle, "tap": tap}
+        ref_pair = self.sc.request_ref_pair(self)
+        access = {"write": write, "index": index, "data": data, "start": cycle, "tap": tap,
+                  "ref_pair": ref_pair}
+        if tap is not None and write and ref_pair != self.ref_pair and \
+                tap.kind == "ffe" and tap.index == m.FFE_PRE_TAP:
+            if tap.owner == ref_pair:
+                self.stats["pinned_ahead_of_copy"] += 1
+            elif tap.owner == self.ref_pair:
+                self.stats["released_ahead_of_copy"] += 1
         if tap is None:
             access.update(done=cycle + m.ERROR_DONE, err=1)
             self.stats["unmapped"] += 1
-        elif write and m.refused(tap, self.ref_pair):
+        elif write and m.refused(tap, ref_pair):
             access.update(done=cycle + m.ERROR_DONE, err=1)
             self.stats["refused"] += 1
         else:
@@ -374,7 +389,8 @@ class Bench:
             self.dut.csr_lms_coef_req_i.value = 0
             return
         word = ((1 << (REQ_W - 1)) | (int(access["write"]) << (REQ_W - 2)) |
-                (access["index"] << 32) | (access["data"] & 0xFFFFFFFF))
+                (access["ref_pair"] << REQ_REF_PAIR_LSB) | (access["index"] << 32) |
+                (access["data"] & 0xFFFFFFFF))
         self.dut.csr_lms_coef_req_i.value = word
 
     def window_slot(self, cycle):
@@ -823,6 +839,46 @@ class MovesFourApart(AlignMoves):
         if taps and rng.random() < 0.8:
             return rng.choice(taps)
         return rng.choice(bench.taps)
+
+
+class RefPairAhead(WindowTraffic):
+    """REF_PAIR changes every PERIOD windows in the copy, and the register
+    holds the new value one window earlier, as after a CTRL write that ends at
+    the edge before that window. Precursor writes start in that window and in
+    the five after a change, so every access ends before the next change."""
+
+    windows = 300
+    PERIOD = 12
+    ORDER = (0, 1, 0, 2, 1, 3, 2, 0, 3, 1)
+
+    def schedule(self, window):
+        return self.ORDER[max(window, 0) // self.PERIOD % len(self.ORDER)]
+
+    def ref_pair(self, rng, window):
+        return self.schedule(window)
+
+    def request_ref_pair(self, bench):
+        return self.schedule(bench.window + 1)
+
+    def access(self, rng, bench):
+        if bench.window < 0 or (bench.window + 1) % self.PERIOD > 5:
+            return False, 0, 0, 1
+        pairs = {bench.ref_pair, self.request_ref_pair(bench)}
+        if rng.random() < 0.8:
+            pair = rng.choice(sorted(pairs))
+            tap = bench.tap_by_key[("ffe", pair, m.FFE_PRE_TAP)]
+            return self.tap_access(rng, bench, tap, rng.random() < 0.85)
+        return self.tap_access(rng, bench, rng.choice(bench.taps), rng.random() < 0.5)
+
+
+@cocotb.test()
+async def window_ref_pair_ahead(dut):
+    """A precursor write is refused by the REF_PAIR of its first request
+    cycle, not by the configuration copy held then."""
+    bench = Bench(dut, RefPairAhead(), seed=14)
+    await bench.run()
+    bench.require("pinned_ahead_of_copy", "released_ahead_of_copy", "refused", "write_ffe",
+                  "read")
 
 
 @cocotb.test()

@@ -12,7 +12,7 @@ SOURCES = [RTL / name for name in (
 TESTS = ["random_updates", "saturation_and_halves", "leak_toward_zero", "skip_unqualified",
          "every_tap_once_per_round", "gain_normalization", "window_collisions",
          "window_frozen_groups", "window_unqualified", "restart_clear", "window_realign",
-         "window_align", "window_moves_four_apart"]
+         "window_align", "window_moves_four_apart", "window_ref_pair_ahead"]
 
 
 def run(size, testcase):
