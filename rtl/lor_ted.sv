@@ -636,6 +636,7 @@ module lor_ted
   logic step_cross_q;
   logic [AcquireW-1:0] acquire_next_q;
   logic acquire_reach_q;
+  logic acquire_kept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -645,6 +646,7 @@ module lor_ted
       line_block_q <= 1'b0;
       acquire_next_q <= '0;
       acquire_reach_q <= 1'b0;
+      acquire_kept_q <= 1'b0;
     end else if (step_load) begin
       step_up_q <= step_allowed & want_up;
       step_down_q <= step_allowed & want_down;
@@ -659,6 +661,7 @@ module lor_ted
         acquire_next_q <= acquire_inc[AcquireW-1:0];
       end
       acquire_reach_q <= near & acquire_full & (cfg_i.ted_acquire != '0);
+      acquire_kept_q  <= (acquire_count_q == cfg_i.ted_acquire) & (cfg_i.ted_acquire != '0);
     end
   end
 
@@ -711,7 +714,9 @@ module lor_ted
   // Acquisition. Only windows in which the loop runs count, because a held
   // loop sits at d = 0 by construction and would look acquired before its
   // release. A search step clears the count. The bit clears in the windows in
-  // which the follower does not run.
+  // which the follower does not run. An enabled window in which the loop does
+  // not run keeps the count, and a full count sets the bit there as well, so
+  // that a loop enabled again after refresh is acquired even while Q_r is low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acquire_count_q <= '0;
@@ -725,6 +730,8 @@ module lor_ted
         acquired_q <= acquired_q | acquire_reach_q;
       end else if (hold_step) begin
         acquire_count_q <= '0;
+      end else begin
+        acquired_q <= acquired_q | acquire_kept_q;
       end
     end else if (window_load) begin
       acquired_q <= 1'b0;

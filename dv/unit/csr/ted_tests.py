@@ -1071,6 +1071,44 @@ async def acquisition_holds_the_integrator(dut):
 
 
 @cocotb.test()
+async def acquired_again_with_the_loop_idle(dut):
+    """A disabled loop clears PHASE_ACQUIRED and keeps its full count. The bit
+    is held again from the second enabled window although Q_r is still low,
+    and the integrator hold and the slew limit follow it from that window."""
+    run = MasterRun(dut)
+    rng = random.Random(31)
+    slew, acquire = 4, 8
+    run.regs[TED_CTRL] = ted_ctrl(slew, 2)
+    run.regs[TED_ACQUIRE] = acquire
+    run.regs[LOOP_GAIN] = 0x10090600
+    await run.start()
+
+    def noise():
+        return [rng.randint(-300, 300)] * NUM_PAIRS
+
+    for _ in range(5):
+        await run.step(enable=0)
+    for _ in range(40):
+        seen = await run.step(err=noise(), enable=1)
+    assert seen["acquired"] == 1 and run.model.acq_count == acquire, seen
+    for _ in range(10):
+        seen = await run.step(err=noise(), enable=0)
+        assert run.model.acq_count == acquire
+    assert seen["acquired"] == 0
+    held = seen["integ"]
+    idle = [await run.step(err=noise(), enable=1, qualify=[0] * NUM_PAIRS) for _ in range(4)]
+    assert [s["acquired"] for s in idle] == [0, 1, 1, 1], idle
+    first = len(run.seen)
+    for _ in range(60):
+        seen = await run.step(err=[-8000] * NUM_PAIRS, enable=1, qualify=[1] * NUM_PAIRS)
+        assert seen["acquired"] == 1 and seen["integ"] == held, seen
+    moves = [s["window"] for prev, s in zip(run.seen[first - 1:], run.seen[first:])
+             if s["pos"] != prev["pos"]]
+    gaps = {b - a for a, b in zip(moves, moves[1:])}
+    assert len(moves) >= 10 and gaps == {slew}, (moves, gaps)
+
+
+@cocotb.test()
 async def slave_role_has_no_follower(dut):
     """In the slave role the code is phi[23:14] and there is neither a
     realignment nor an acquired phase, whatever the follower settings."""
