@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from lortb import ChannelSource, LorTest, regmap, run_uvm_test
+from lortb import ChannelSource, ClipBursts, LorTest, RandomSource, regmap, run_uvm_test
 from top_common import FFE_MAIN_TAP, LAT_OUT, STATE_NAMES, check, program, wait_state
 from top_link import MIN_CORRECT, LinkWatch
 
@@ -973,6 +973,79 @@ class SteadyCode(MasterTest):
 
 
 
+QUIET, REFRESH = 8, 9
+REFRESH_WINDOWS = 40
+LPI_WINDOWS = 10
+CLIP_RAIL = 1023
+STATUS_ACQUIRED_DATA = 0x8E7
+STATUS_DATA = 0x867
+
+
+class AcquiredAfterRefresh(MasterTest):
+    """The loop is disabled in quiet and refresh, so PHASE_ACQUIRED clears there while
+    the acquisition count keeps TED_ACQUIRE. A clip on the reference pair keeps Q_r low
+    into the first data windows, so the loop is enabled but does not run, and the count
+    it kept sets the bit again from the second data window."""
+
+    startup = {"DURATION_AGC": 30, "DURATION_ECHO": 30, "DURATION_FFE": 30,
+               "DURATION_NEXT": 30, "DURATION_DFE": 30, "DURATION_REFRESH": REFRESH_WINDOWS,
+               "TED_ACQUIRE": 8, "LOOP_GAIN": 0x1009_0600}
+    ted = 0x0002_0100
+
+    def configure(self, env):
+        env.make_source = lambda run: RandomSource(83 + run, amplitude=2)
+        env.make_clips = lambda run: ClipBursts(89, rate=0.0)
+
+    async def status_reads(self, first, last):
+        """STATUS read back to back over windows first to last, by window."""
+        env = self.env
+        await env.pins.until_window(first - 1, slot=2)
+        seen = {}
+        while True:
+            record = await env.read("STATUS")
+            if record.window > last:
+                return seen
+            seen.setdefault(record.window, record.data)
+
+    async def body(self):
+        env = self.env
+        running = {}
+        env.scoreboard.window_hooks.append(
+            lambda run, window, out: running.__setitem__(window, run.model.timing.running))
+        data = await self.bring_up(env)
+        status = (await env.read("STATUS")).data
+        check(status == STATUS_ACQUIRED_DATA, f"STATUS 0x{status:03X} in data before the quiet, "
+              f"expected 0x{STATUS_ACQUIRED_DATA:03X}")
+
+        # Quiet, then refresh with the loop disabled
+        start = self.window + 8
+        env.run.lpi_spans = [(start, start + LPI_WINDOWS)]
+        refresh = await wait_state(env, REFRESH, limit=200)
+        status = (await env.read("STATUS")).data
+        check(not status & STATUS_PHASE_ACQUIRED, f"STATUS 0x{status:03X} in refresh")
+
+        # The reference pair's word on the rail from the end of refresh into data
+        back = refresh + REFRESH_WINDOWS
+        check(self.window < back - 6, f"refresh from window {refresh} found in window {self.window}")
+        env.run.clips.place(back - 4, 0, 8, rail=CLIP_RAIL)
+        seen = await self.status_reads(back - 1, back + 6)
+        check(self.watch.states.get(back) == DATA and self.watch.states.get(back - 1) == REFRESH,
+              f"data not entered in window {back}")
+        missing = [window for window in range(back - 1, back + 7) if window not in seen]
+        check(not missing, f"STATUS not read in windows {missing}")
+        loop = [window for window in range(back, back + 7) if running[window]]
+        check(not loop, f"the timing loop ran in windows {loop} with the reference pair clipped")
+        expected = {window: STATUS_ACQUIRED_DATA for window in range(back + 1, back + 7)}
+        expected[back] = STATUS_DATA
+        wrong = {window: f"0x{seen[window]:03X}" for window in expected
+                 if seen[window] != expected[window]}
+        check(not wrong, f"STATUS in data windows from {back} (first data window): {wrong}, "
+              f"expected 0x{STATUS_DATA:03X} in the first and 0x{STATUS_ACQUIRED_DATA:03X} after")
+        self.results["data from windows"] = (data, back)
+        self.results["STATUS from the last refresh window"] = [f"0x{seen[w]:03X}"
+                                                              for w in sorted(seen)]
+
+
 class HoldSearch(MasterTest):
     """A held loop flips phi by half a symbol within its symbol, so the follower walks
     512 codes there and back and never crosses the boundary."""
@@ -1115,3 +1188,8 @@ async def cross_both_ways_link(dut):
 @cocotb.test()
 async def path_length_link(dut):
     await run_uvm_test(PathLengthLink)
+
+
+@cocotb.test()
+async def acquired_after_refresh(dut):
+    await run_uvm_test(AcquiredAfterRefresh)

@@ -2,7 +2,8 @@
 
 import cocotb
 import numpy as np
-from lortb import ChannelSource, ClipBursts, LorTest, regmap, run_uvm_test
+from lortb import (ApbItem, ChannelSource, ClipBursts, LorTest, RandomSource, regmap,
+                   run_uvm_test)
 from top_common import FFE_MAIN_TAP, FFE_PRECURSOR, check, program, wait_state
 
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA, QUIET, REFRESH = range(10)
@@ -196,6 +197,98 @@ class ClipFreeze(WindowTest):
         check(after != during, f"probed taps of pair {self.pair} never moved after the freeze")
 
 
+REF_PAIR_SHIFT = 4
+ROUND_PHASES = 4
+SLOTS = 3
+# A refused write completes in the third access cycle, cycle A + 2
+REFUSED_WAIT_STATES = 2
+
+
+class WindowReferencePair(WindowTest):
+    """CTRL.REF_PAIR changes right before a window write to the precursor of the pair
+    that becomes or stops being the reference pair. The write takes REF_PAIR in its
+    first access cycle, which already holds the new value."""
+
+    def configure(self, env):
+        env.make_source = lambda run: RandomSource(71 + run)
+        self.longest = {True: 0, False: 0}
+
+    async def ctrl_then_write(self, ref_pair, pair, value, window, slot):
+        """A CTRL write that completes in (window, slot), then in the next cycle the setup
+        phase of a write to the precursor of `pair`."""
+        env = self.env
+        ctrl = ApbItem(write=True, addr=regmap.addr_of("CTRL"), data=ref_pair << REF_PAIR_SHIFT,
+                       finish_slot=slot)
+        tap = ApbItem(write=True, addr=regmap.coef_address("ffe", pair, FFE_PRECURSOR),
+                      data=value)
+        # The driver starts the setup phase in the cycle before the slot it is to finish
+        # in, so we hand it the pair two cycles ahead of that
+        await env.pins.until_window(window - 1, slot=slot)
+        first, second = await env.transfers([ctrl, tap])
+        check((first.window, first.slot) == (window, slot),
+              f"CTRL write completed in window {first.window} slot {first.slot}, planned "
+              f"window {window} slot {slot}")
+        setup = second.cycle - second.wait_states - 1
+        check(setup == first.cycle + 1, f"window write began its setup phase in cycle {setup}, "
+              f"the CTRL write completed in cycle {first.cycle}")
+        return second
+
+    def next_window(self, phase):
+        window = self.env.run.model.window + 3
+        return window + (phase - window) % ROUND_PHASES
+
+    async def read_precursor(self, pair):
+        addr = regmap.coef_address("ffe", pair, FFE_PRECURSOR)
+        return (await self.access(self.env, False, addr)).data
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        await env.pins.cycles(3 * 4)
+        accepted = {0: 0, 1: 0}
+        cases = []
+        for number, (phase, slot) in enumerate((phase, slot) for slot in range(SLOTS)
+                                               for phase in range(ROUND_PHASES)):
+            refused_value = 0x0002_0000 | number
+            values = {0: 0x0001_1000 + 0x111 * number, 1: 0xFFFF_0800 - 0x222 * number}
+
+            # Pair 1 becomes the reference pair, so its precursor is pinned in cycle A
+            window = self.next_window(phase)
+            record = await self.ctrl_then_write(1, 1, refused_value, window, slot)
+            check(record.slverr and record.wait_states == REFUSED_WAIT_STATES,
+                  f"write to the precursor of the new reference pair 1 after REF_PAIR 1 in "
+                  f"window {window} slot {slot}: PSLVERR {record.slverr} after "
+                  f"{record.wait_states} wait states, expected PSLVERR in cycle A + 2")
+            await self.access(env, True, regmap.addr_of("CTRL"), 0)
+            kept = await self.read_precursor(1)
+            check(kept == word_of(accepted[1], 22),
+                  f"precursor of pair 1 reads 0x{kept:08X} after a refused write of "
+                  f"0x{refused_value:08X}, expected 0x{word_of(accepted[1], 22):08X}")
+
+            # Pair 0 stops being the reference pair, so its precursor takes the write
+            window = self.next_window(phase)
+            record = await self.ctrl_then_write(1, 0, values[0], window, slot)
+            check(not record.slverr, f"write to the precursor of pair 0 after REF_PAIR 1 in "
+                  f"window {window} slot {slot} answered PSLVERR")
+            accepted[0] = values[0]
+            read = await self.read_precursor(0)
+            check(read == word_of(values[0], 22), f"precursor of pair 0 reads 0x{read:08X} "
+                  f"after writing 0x{values[0]:08X}")
+
+            # And back: pair 1 stops being the reference pair
+            window = self.next_window(phase)
+            record = await self.ctrl_then_write(0, 1, values[1], window, slot)
+            check(not record.slverr, f"write to the precursor of pair 1 after REF_PAIR 0 in "
+                  f"window {window} slot {slot} answered PSLVERR")
+            accepted[1] = values[1]
+            read = await self.read_precursor(1)
+            check(read == word_of(values[1], 22), f"precursor of pair 1 reads 0x{read:08X} "
+                  f"after writing 0x{values[1]:08X}")
+            cases.append((window % ROUND_PHASES, slot))
+        check(len(set(cases)) == ROUND_PHASES * SLOTS, f"CTRL writes in round phase and slot {cases}")
+        self.results["round phases and slots of the CTRL writes"] = len(set(cases))
+
+
 @cocotb.test()
 async def coefficient_window(dut):
     await run_uvm_test(CoefficientWindow)
@@ -204,3 +297,8 @@ async def coefficient_window(dut):
 @cocotb.test()
 async def clip_freeze(dut):
     await run_uvm_test(ClipFreeze)
+
+
+@cocotb.test()
+async def window_reference_pair(dut):
+    await run_uvm_test(WindowReferencePair)
