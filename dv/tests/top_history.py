@@ -3,7 +3,7 @@
 import cocotb
 from lormodel.fixed import rnd, rs, sat, wrap
 from lormodel.slots import DFE_TAPS, TAPS_PER_LANE, dfe_entry
-from lortb import ClipBursts, LorTest, RandomSource, regmap, run_uvm_test
+from lortb import LorTest, RandomSource, regmap, run_uvm_test
 from top_common import STATE_NAMES, check, program, wait_state
 
 ECHO, FFE, NEXT, DFE, EXPORT, DATA = 2, 3, 4, 5, 6, 7
@@ -63,7 +63,6 @@ class HistoryWatch:
         self.history = [[1] * DFE_TAPS for _ in range(PAIRS)]
         self.before = {}
         self.modes = {}
-        self.retrain_checks = []
         self.expected = {}
         self.checked = []
         self.sensitive = set()
@@ -127,7 +126,6 @@ class HistoryTest(LorTest):
 
     def configure(self, env):
         env.make_source = lambda run: RandomSource(self.seed + run, amplitude=300)
-        env.make_clips = lambda run: ClipBursts(67, rate=0.0)
 
     async def start_link(self):
         env = self.env
@@ -213,7 +211,6 @@ class DfeTracker:
         self.start = group >> 24 & 0xF
         self.mu_acquire = group & 0x1F
         self.mu_track = group >> 8 & 0x1F
-        self.first = first
         initial = {(pair, tap): wrap(stated_tap(tap) << GUARD, DFE_WIDTH)
                    for pair in range(PAIRS) for tap in range(1, DFE_TAPS + 1)}
         self.values = {key: [(first, value)] for key, value in initial.items()}

@@ -241,11 +241,15 @@ class WindowReferencePair(WindowTest):
         addr = regmap.coef_address("ffe", pair, FFE_PRECURSOR)
         return (await self.access(self.env, False, addr)).data
 
+    async def clear_precursor(self, pair):
+        """Puts the precursor back to 0 before its pair can become the reference pair."""
+        addr = regmap.coef_address("ffe", pair, FFE_PRECURSOR)
+        await self.write_and_read(self.env, addr, 0, 0, f"precursor of pair {pair} cleared")
+
     async def body(self):
         env = self.env
         await env.start_bench()
         await env.pins.cycles(3 * 4)
-        accepted = {0: 0, 1: 0}
         cases = []
         for number, (phase, slot) in enumerate((phase, slot) for slot in range(SLOTS)
                                                for phase in range(ROUND_PHASES)):
@@ -261,29 +265,28 @@ class WindowReferencePair(WindowTest):
                   f"{record.wait_states} wait states, expected PSLVERR in cycle A + 2")
             await self.access(env, True, regmap.addr_of("CTRL"), 0)
             kept = await self.read_precursor(1)
-            check(kept == word_of(accepted[1], 22),
-                  f"precursor of pair 1 reads 0x{kept:08X} after a refused write of "
-                  f"0x{refused_value:08X}, expected 0x{word_of(accepted[1], 22):08X}")
+            check(kept == 0, f"precursor of pair 1 reads 0x{kept:08X} after a refused write "
+                  f"of 0x{refused_value:08X}, expected 0")
 
             # Pair 0 stops being the reference pair, so its precursor takes the write
             window = self.next_window(phase)
             record = await self.ctrl_then_write(1, 0, values[0], window, slot)
             check(not record.slverr, f"write to the precursor of pair 0 after REF_PAIR 1 in "
                   f"window {window} slot {slot} answered PSLVERR")
-            accepted[0] = values[0]
             read = await self.read_precursor(0)
             check(read == word_of(values[0], 22), f"precursor of pair 0 reads 0x{read:08X} "
                   f"after writing 0x{values[0]:08X}")
+            await self.clear_precursor(0)
 
             # And back: pair 1 stops being the reference pair
             window = self.next_window(phase)
             record = await self.ctrl_then_write(0, 1, values[1], window, slot)
             check(not record.slverr, f"write to the precursor of pair 1 after REF_PAIR 0 in "
                   f"window {window} slot {slot} answered PSLVERR")
-            accepted[1] = values[1]
             read = await self.read_precursor(1)
             check(read == word_of(values[1], 22), f"precursor of pair 1 reads 0x{read:08X} "
                   f"after writing 0x{values[1]:08X}")
+            await self.clear_precursor(1)
             cases.append((window % ROUND_PHASES, slot))
         check(len(set(cases)) == ROUND_PHASES * SLOTS, f"CTRL writes in round phase and slot {cases}")
         self.results["round phases and slots of the CTRL writes"] = len(set(cases))
