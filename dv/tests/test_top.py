@@ -174,30 +174,23 @@ def test_coefficient_window():
 
 # Decision history held through data mode, CTRL.REF_PAIR taken by a window write in its
 # first access cycle, and PHASE_ACQUIRED after quiet and refresh
-HISTORY_XFAIL = pytest.mark.xfail(
-    reason="the first training index after a retrain reads the held history one entry "
-    "late, and a DFE update after a retrain into echo reads entry k + 1", strict=False)
-
-
 @pytest.mark.parametrize("case", [
-    pytest.param("retrain_history_ffe", marks=HISTORY_XFAIL),
-    pytest.param("retrain_history_next", marks=HISTORY_XFAIL),
-    pytest.param("retrain_history_dfe", marks=HISTORY_XFAIL),
-    pytest.param("retrain_echo_dfe", marks=HISTORY_XFAIL),
+    "retrain_history_ffe",
+    "retrain_history_next",
+    "retrain_history_dfe",
+    pytest.param("retrain_echo_dfe", marks=pytest.mark.xfail(
+        reason="the DFE update whose error is the first residual-mode index after data mode "
+        "takes an all +1 regressor in the design and the history held before that index's "
+        "slice in the model", strict=False)),
 ])
 def test_held_history(case):
     run_top("top_history", "lor_reduced.f", "top_reduced", testcase=case)
 
 
-@pytest.mark.xfail(reason="a window write takes CTRL.REF_PAIR from the copy of the "
-                   "configuration, so a write to the new reference pair's precursor right "
-                   "after the change is taken as valid and dropped", strict=False)
 def test_window_reference_pair():
     run_top("top_window", "lor_reduced.f", "top_reduced", testcase="window_reference_pair")
 
 
-@pytest.mark.xfail(reason="PHASE_ACQUIRED stays clear after refresh until the loop runs "
-                   "again, although the count kept TED_ACQUIRE", strict=False)
 def test_acquired_after_refresh():
     run_top("top_master", "lor_reduced.f", "top_reduced", testcase="acquired_after_refresh")
 
