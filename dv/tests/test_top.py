@@ -172,6 +172,29 @@ def test_coefficient_window():
     run_top("top_window", "lor_reduced.f", "top_reduced", testcase="coefficient_window")
 
 
+# Decision history held through data mode, CTRL.REF_PAIR taken by a window write in its
+# first access cycle, and PHASE_ACQUIRED after quiet and refresh
+@pytest.mark.parametrize("case", [
+    "retrain_history_ffe",
+    "retrain_history_next",
+    "retrain_history_dfe",
+    pytest.param("retrain_echo_dfe", marks=pytest.mark.xfail(
+        reason="the DFE update whose error is the first residual-mode index after data mode "
+        "takes an all +1 regressor in the design and the history held before that index's "
+        "slice in the model", strict=False)),
+])
+def test_held_history(case):
+    run_top("top_history", "lor_reduced.f", "top_reduced", testcase=case)
+
+
+def test_window_reference_pair():
+    run_top("top_window", "lor_reduced.f", "top_reduced", testcase="window_reference_pair")
+
+
+def test_acquired_after_refresh():
+    run_top("top_master", "lor_reduced.f", "top_reduced", testcase="acquired_after_refresh")
+
+
 def test_clip_freeze():
     run_top("top_window", "lor_reduced.f", "top_reduced", testcase="clip_freeze")
 
