@@ -568,7 +568,7 @@ regressor enters as ``4 a``, so an update moves a tap by
 ``e a 2^-(8 + mu)`` soft units before rounding.
 
 The DFE regressor is entry ``k`` of the decision history as the slicer holds
-it for index ``T - 9``. That equals ``a_p(T - 9 - k)`` while every index in
+it for index ``T - 9`` (all +1 for an index sliced in residual mode). That equals ``a_p(T - 9 - k)`` while every index in
 between was sliced in training. After data mode the history is held, so a DFE
 that adapts again after a retrain uses the held entries.
 
@@ -698,6 +698,9 @@ Handshake
    * - ``csr_lms_coef_req.write``
      - to ``lor_lms``
      - 1 for a write
+   * - ``csr_lms_coef_req.ref_pair``
+     - to ``lor_lms``
+     - ``CTRL.REF_PAIR`` of the register, not of the configuration copy
    * - ``csr_lms_coef_req.index``
      - to ``lor_lms``
      - Word index ``PADDR[14:2]``

@@ -178,10 +178,7 @@ def test_coefficient_window():
     "retrain_history_ffe",
     "retrain_history_next",
     "retrain_history_dfe",
-    pytest.param("retrain_echo_dfe", marks=pytest.mark.xfail(
-        reason="the DFE update whose error is the first residual-mode index after data mode "
-        "takes an all +1 regressor in the design and the history held before that index's "
-        "slice in the model", strict=False)),
+    "retrain_echo_dfe",
 ])
 def test_held_history(case):
     run_top("top_history", "lor_reduced.f", "top_reduced", testcase=case)

@@ -200,7 +200,7 @@ class DfeTracker:
     """DFE registers by the update rule of the LMS engine, from the written values on.
 
     Tap k of pair p in window T adds rs(4 e a, mu) with the error of index T - 9 and
-    entry k of the history held for that index, when the group is enabled and Q_p[T]
+    entry k of the history held for that index (+1 for a residual-mode index), when the group is enabled and Q_p[T]
     is set. The result lands in window T + 2.
     """
 
@@ -230,7 +230,8 @@ class DfeTracker:
                 if dfe_entry(pair, tap).phase != window % 4 or not watch.q[window][pair]:
                     continue
                 entry = min(tap, DFE_TAPS - 1) if self.late else tap - 1
-                regressor = 4 * watch.before[index][pair][entry]
+                residual = watch.modes[index][pair] == RESIDUAL
+                regressor = 4 * (1 if residual else watch.before[index][pair][entry])
                 value = history[-1][1] + rs(errors[pair] * regressor, mu)
                 history.append((window + LAND_DELAY, sat(value, DFE_WIDTH)))
         self.done = max(self.done, last + 1)

@@ -553,6 +553,7 @@ class RefModel:
             if mode == RESIDUAL:
                 e, v, x, soft, dec = slice_residual(s)
                 history[p] = 1
+                self.history_read[p, n & (RING - 1)] = 1
             elif mode == TRAINING:
                 e, v, x, soft, dec, a = slice_training(s, dfe_sum[p])
                 history[p, 1:] = history[p, :-1].copy()
