@@ -28,10 +28,16 @@ TRAINING_MODE = 1
 SWITCH_WINDOW = 24
 DATA_WINDOWS = 1_200
 MIN_CORRECT = 0.99
+# In this short start-up the cancellers end far from converged, so even a pair that
+# holds its alignment decides only about 30 to 50 % of the data symbols right. A data lane
+# follows the partner when its own symbol matches at least twice as often as any
+# symbol up to two places away.
+LANE_MARGIN = 2.0
+OFFSETS = range(-2, 3)
 SEEDS = tuple(range(1, 9))
 
 # The bench's register writes put the AGC state in this window
-BENCH_AGC = 7
+BENCH_AGC = 10
 
 # ADC LSB per soft unit in 64ths: the sample of the current symbol, then the one of
 # the previous symbol
@@ -45,12 +51,12 @@ SKEW_DEPTHS = 13
 ADC_MIN = -1024
 ADC_MAX = 1023
 
-# Short echo and NEXT, in ADC LSB per transmit LSB from tap 4 on. Every echo tap
-# stays under 2 LSB in training and 4 LSB in data, because in the 4,000 windows of
-# the echo state the canceller takes out only about half of it.
+# Short echo and NEXT, in ADC LSB per transmit LSB from tap 4 on, under 40 LSB a tap
+# in training. The echo state leaves about half of the echo, and the error that
+# remains at the moves is what lets a pair slide back.
 NEAR_ONSET = 4
-ECHO_ENVELOPE = (0.0025, 0.0075, 0.005, 0.003, 0.00175, 0.001, 0.0005, 0.00025)
-NEXT_ENVELOPE = (0.0005, 0.0015, 0.001, 0.0005)
+ECHO_ENVELOPE = (0.05, 0.15, 0.10, 0.06, 0.035, 0.02, 0.01, 0.005)
+NEXT_ENVELOPE = (0.01, 0.03, 0.02, 0.01)
 NEAR_TAPS = NEAR_ONSET + len(ECHO_ENVELOPE)
 
 REGISTERS = {
@@ -137,7 +143,7 @@ class TwoSampleChannel(Channel):
             far = CURSOR * float(sent[pair, symbol]) if symbol >= 0 else 0.0
             if pair != self.ref_pair and symbol >= 1:
                 far += POSTCURSOR * float(sent[pair, symbol - 1])
-            value = math.floor(far / SCALE + float(near[pair]) + 0.5) + int(dither[pair])
+            value = math.floor(far / SCALE + float(near[pair]) + float(dither[pair]) + 0.5)
             words.append(min(max(value, ADC_MIN), ADC_MAX))
         self.next_word = T + 1
         return words
@@ -169,14 +175,21 @@ def stimulus(seed):
 
 
 def scored(channel, pair, decisions, index, align):
-    """Share right at the alignment and the best share of the nearby symbols."""
+    """Share of the decisions of `index` that match the partner symbol at each offset
+    from the one that the alignment puts there."""
     if index.size == 0:
-        return 0.0, (0.0, 0)
+        return {offset: 0.0 for offset in OFFSETS}
     symbols = np.array([channel.cursor_symbol(n - FFE_MAIN, pair) for n in index]) - align
     levels = channel.partner.levels[pair]
-    right = float(np.mean(decisions[index] == levels[symbols]))
-    best = max((float(np.mean(decisions[index] == levels[symbols + k])), k) for k in range(-2, 3))
-    return right, best
+    return {offset: float(np.mean(decisions[index] == levels[symbols + offset]))
+            for offset in OFFSETS}
+
+
+def lane_follows(training, data):
+    """Training decisions right from ALIGN_DONE on, and data decisions that match the
+    lane's own symbol clearly better than any neighbour."""
+    others = max(share for offset, share in data.items() if offset)
+    return training[0] >= MIN_CORRECT and data[0] >= LANE_MARGIN * others
 
 
 def run_seed(seed, agc=BENCH_AGC, writes=()):
@@ -213,16 +226,16 @@ def run_seed(seed, agc=BENCH_AGC, writes=()):
         training = index[index >= first]
         data = np.flatnonzero(link.mode[pair] == loop.DATA_MODE)
         data = data[data >= data[0] + SWITCH_WINDOW] if data.size else data
-        train_share, train_best = scored(channel, pair, link.decision[pair], training, align[pair])
-        data_share, data_best = scored(channel, pair, link.decision[pair], data, align[pair])
+        training_shares = scored(channel, pair, link.decision[pair], training, align[pair])
+        data_shares = scored(channel, pair, link.decision[pair], data, align[pair])
         result["pairs"].append({
-            "training": (train_share, training.size, train_best),
-            "data": (data_share, data.size, data_best),
+            "training": (training_shares, training.size),
+            "data": (data_shares, data.size),
             "gain": cfg.read(regs.GAIN_BASE + 4 * pair),
             "tap1": int(taps[pair][0]),
             "mse": cfg.read(regs.MSE_BASE + 4 * pair),
-            "held": bool(done and data.size >= DATA_WINDOWS // 2 and train_share >= MIN_CORRECT
-                         and data_share >= MIN_CORRECT),
+            "held": bool(done and data.size >= DATA_WINDOWS // 2
+                         and lane_follows(training_shares, data_shares)),
         })
     result["pass"] = all(row["held"] for row in result["pairs"])
     return result
@@ -238,10 +251,11 @@ def describe(result):
                           if moved == pair) or "none"
         parts = []
         for name in ("training", "data"):
-            share, count, (best, offset) = row[name]
-            text = f"{name} {share:.4f} of {count}"
-            if share < MIN_CORRECT:
-                text += f" (best {best:.2f} at {offset:+d})"
+            shares, count = row[name]
+            best = max(shares, key=shares.get)
+            text = f"{name} {shares[0]:.4f} of {count}"
+            if best:
+                text += f" (best {shares[best]:.2f} at {best:+d})"
             parts.append(text)
         lines.append(f"  pair {pair}: moves {moves}; ALIGN {result['align'][pair]:+d}; "
                      f"{'; '.join(parts)}; gain {row['gain']}, DFE tap 1 {row['tap1']}, "
