@@ -51,12 +51,12 @@ SKEW_DEPTHS = 13
 ADC_MIN = -1024
 ADC_MAX = 1023
 
-# Short echo and NEXT, in ADC LSB per transmit LSB from tap 4 on, under 40 LSB a tap
+# Short echo and NEXT, in ADC LSB per transmit LSB from tap 4 on, under 60 LSB a tap
 # in training. The echo state leaves about half of the echo, and the error that
 # remains at the moves is what lets a pair slide back.
 NEAR_ONSET = 4
-ECHO_ENVELOPE = (0.05, 0.15, 0.10, 0.06, 0.035, 0.02, 0.01, 0.005)
-NEXT_ENVELOPE = (0.01, 0.03, 0.02, 0.01)
+ECHO_ENVELOPE = (0.07, 0.21, 0.14, 0.084, 0.049, 0.028, 0.014, 0.007)
+NEXT_ENVELOPE = (0.014, 0.042, 0.028, 0.014)
 NEAR_TAPS = NEAR_ONSET + len(ECHO_ENVELOPE)
 
 REGISTERS = {
