@@ -193,3 +193,11 @@ def test_full_100m_30k():
 @pytest.mark.slow
 def test_full_10m_startup():
     run_top("top_full", "lor_full.f", "top_full", testcase="startup_10m")
+
+
+# About 16,000 windows, 12 minutes on the shared machine
+@pytest.mark.xfail(reason="pairs 2 and 3 slide back to their old sample after their move by -1 "
+                   "and decide the partner's previous symbol while ALIGN reads -1, and nothing "
+                   "detects it; the design matches the model", strict=False)
+def test_align_slide():
+    run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_slide")
