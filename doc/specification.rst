@@ -435,16 +435,64 @@ in short start-ups (``dv/targets/README.rst``, A rising gain after a move by
 at 7 of 7 start windows (3 of 7 without it), and the 1 m half-skew runs of
 seeds 1 to 3 pass their bounds.
 
+Return after a slide-back
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A pair can still slide back after a move by -1, mostly when it moved with a
+large error (``LEVEL`` 0). Its slicer then decides on the old cursor again,
+so its lane would be a symbol late while ``ALIGN`` reads -1. The slide-back
+can come more than 2,000 windows after the move, and the precursor of such a
+pair grows back slowly, so the check often does not ask for -1 again before
+it stops. We watch DFE tap 1 instead. On the new alignment the tap cancels
+the old cursor, which is the larger sample, so it starts at the training
+level (2048 stated) and grows with the gain. A pair that slides back drives
+the tap towards its old small value.
+
+Let ``b_p`` be the stated value of DFE tap 1 of pair ``p`` held in window
+``T`` (``reg >> 8``). The pair returns in window ``T`` when
+
+* ``a_p[T] = -1``,
+* ``state[T]`` is FFE, NEXT or DFE (3 to 5) and ``ALIGN_DONE`` is not held,
+* ``T`` lies outside the block of a move of that pair,
+* ``b_p < 1792``, the training level less an eighth.
+
+A return sets ``a_p[T + 1] = 0``, ``h_p[T + 1] = 0`` (in place of the
+count-down) and ``k_p[T + 1] = 0``, and the check of the pair is not active
+in window ``T``, so it decides no move there. In window ``T`` itself the
+follow rule still acts on ``h_p[T]``. A return never meets a move edge of
+the same pair, since the edge lies inside the block.
+The return touches no tap, because the pair's taps already serve its old
+alignment, and the slicer goes on deciding exactly as before. Only the
+deskew depth changes, one place back, and the output side realigns the
+pair's FIFO as at every change of ``D_p`` (see Output side). No register of
+the pair changes, so there is no qualify block, no carry and no gap in the
+MSE average. Clearing ``h_p`` ends the gain following, which serves only the
+new alignment.
+
+The check can move the pair again once it asks for a direction, so in the
+FFE and NEXT states a pair can move and return more than once. Every such
+cycle takes hundreds of windows, because tap 1 falls slowly, and each one
+ends with ``a_p`` matching the taps. A move by +1 has no return, since it
+delays the whole trained filter and the pair decides as it did before.
+
+Per pair the return needs one comparator on the stated tap 1 and a term in
+the next-state logic of ``a_p``, ``h_p`` and ``k_p``. A run without a move
+by -1 never has ``a_p = -1``, so it is unchanged.
+
 Final choice, restart and retrain
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``STATUS.ALIGN_DONE`` is held in window ``T + 1`` when it is held in window
-``T``, or when ``state[T]`` is from DFE to refresh (5 to 9) and no move is in
+``T``, or when ``state[T]`` is from DFE to refresh (5 to 9), no move is in
 flight in window ``T`` (a move decided in ``T_d`` is in flight in windows
-``T_d + 1`` and ``T_d + 2``). No check is active once it is set, so
-``ALIGN`` is final while ``ALIGN_DONE`` reads 1. A retrain keeps ``a_p``,
-``ALIGN_DONE`` and the coefficients, because the equalizer is already on its
-alignment.
+``T_d + 1`` and ``T_d + 2``) and either ``state[T]`` is export or later (6
+to 9) or ``h_p[T] = 0`` for every pair. After a move by -1 it therefore
+waits in the DFE state until 4,095 windows after the move or until a return
+has cleared ``h_p``, so that a pair that slides back early in the DFE state
+still returns first. Without a move by -1 the wait never applies. No check
+and no return is active once it is set, so ``ALIGN`` is final while
+``ALIGN_DONE`` reads 1. A retrain keeps ``a_p``, ``ALIGN_DONE`` and the
+coefficients, because the equalizer is already on its alignment.
 
 A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``u`` and ``ALIGN_DONE`` at the
 edge that ends the restart window ``W``, so they read their reset values from
