@@ -716,13 +716,16 @@ a move, and overlapping blocks.
        the PCS. The check asks for -1 again, which is refused, and the
        export check and MSE alarm see a good pair.
      - High
-     - Mostly removed by the fix of R6-3, which stopped the slide-backs in
-       every start of the pair-skew stimulus. Detecting a slide-back (the
-       check asking again for the direction just taken) and returning
-       ``a_p`` to 0 without touching a tap is not built. Listed in the
-       README known issues.
-     - ``align_starts.py`` (every start checks the lanes against the
-       partner), ``test_align_short``
+     - Fixed in the specification (Symbol alignment, Return after a
+       slide-back) and in both models. A pair at ``a_p = -1`` whose DFE tap
+       1 falls below 1792 returns to ``a_p = 0`` without a tap change, and
+       ``ALIGN_DONE`` waits in the DFE state until ``h_p`` is 0, so a
+       slide-back early in the DFE state still returns. The check asking
+       for -1 again is not enough, because a slid-back pair's precursor
+       often stays short of ``-L * MINUS`` until the check stops
+     - ``test_model_slide_back.py``, the two-sample case with ``LEVEL`` 0
+       (``dv/targets/README.rst``, Return after a slide-back),
+       ``align_starts.py``
    * - R6-3
      - After a move by -1 the gain loop raises the gain by the ratio of the
        two samples within about 150 windows, while DFE tap 1 needs over

@@ -100,8 +100,9 @@ def stimulus(case, value, minus=SHORT_MINUS):
             SKEW_LIMIT + int(value))
 
 
-def run_case(case, value, rule, minus=SHORT_MINUS, kind="fixed"):
+def run_case(case, value, rule, minus=SHORT_MINUS, kind="fixed", returns=True):
     align_rule.FOLLOW_GAIN = rule
+    align_rule.RETURN_RULE = returns
     channel, writes, depths, agc, limit = stimulus(case, value, minus)
     cfg = loop.Config()
     for name, data in writes.items():
@@ -121,6 +122,7 @@ def run_case(case, value, rule, minus=SHORT_MINUS, kind="fixed"):
     moves = [(m.decided, m.pair, m.step) for m in model.aligner.decisions]
     align = list(model.aligner.align)
     result = {"case": case, "value": value, "rule": rule, "kind": kind, "moves": moves, "align": align,
+              "returns": list(model.aligner.returns),
               "depths": depths, "seconds": time.time() - began,
               "data": link.entered.get(loop.DATA)}
     shares, best = [], []
@@ -149,6 +151,8 @@ def describe(result):
     name = {"short": f"AlignShort start +{value}", "skew": f"pair_skew_link start +{value}",
             "fixed": f"fixed phase, pair 1 {value} behind"}[case]
     moves = ", ".join(f"pair {p} by {s:+d} in {w}" for w, p, s in result["moves"]) or "none"
+    if result["returns"]:
+        moves += "; " + ", ".join(f"pair {p} returns in {w}" for w, p in result["returns"])
     shares = " / ".join(f"{share:.4f}" for share in result["shares"])
     verdict = "PASS" if result["pass"] else "FAIL"
     if not result["pass"]:
@@ -170,6 +174,8 @@ def main():
                         help="delays of pair 1 in the fixed case, in symbols")
     parser.add_argument("--without-rule", action="store_true",
                         help="run the model without the gain-following rule after a move by -1")
+    parser.add_argument("--without-return", action="store_true",
+                        help="run the model without the return of a pair that slides back")
     parser.add_argument("--minus", type=int, default=SHORT_MINUS,
                         help="ALIGN_CTRL.MINUS of the short and fixed cases")
     parser.add_argument("--kind", choices=("fixed", "float"), default="fixed",
@@ -191,7 +197,8 @@ def main():
 
     failed = 0
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_case, case, value, rule, args.minus, args.kind) for case, value in runs]
+        futures = [pool.submit(run_case, case, value, rule, args.minus, args.kind,
+                               not args.without_return) for case, value in runs]
         for future in futures:
             result = future.result()
             failed += not result["pass"]

@@ -34,6 +34,9 @@ def measure(kind, length, seed, writes, settle, span, skew_percent, half_skew, z
     channel = make_channel(length, seed, skew_percent, half_skew, zero_skew, ppm)
     link = loop.run_link(model, kind, channel, 600_000, data_windows=settle + span + 16)
     decisions = [(move.decided, move.pair, move.step) for move in model.aligner.decisions]
+    # A return after a slide-back is listed with the step "return"
+    decisions = sorted(decisions + [(window, pair, "return")
+                                    for window, pair in model.aligner.returns])
     if loop.DATA not in link.entered:
         print(f"{length:>6.0f}m {seed:>5}  {kind}{' zero skew' if zero_skew else ''}: no data mode "
               f"in {link.windows:,} windows, {link.seconds:.0f} s, moves (window, pair, step) "

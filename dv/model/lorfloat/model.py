@@ -306,7 +306,8 @@ class FloatModel:
         settled = locked and aligner.settle >= settings.settle * 256
         precursor = self.ffe[:, FFE_PRECURSOR] * 4096.0
         postcursor = self.ffe[:, FFE_MAIN + 1] * 4096.0
-        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, postcursor, mse)
+        aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, postcursor, mse,
+                      self.dfe[:, 0], TRAIN_LEVEL)
         aligner.advance(T, self.state, loop_on and locked)
         aligner.land(T)
 
@@ -405,6 +406,7 @@ class FloatModel:
                     extra[p, 0] = tap * (factor - 1.0)
                     self.pending.append((T + 2, "dfe", slice(None), extra))
             aligner.follow[p] -= 1
+        aligner.close_returns()
 
     def _loop_on(self, start):
         return ECHO <= self.state <= DATA and self.state >= start

@@ -25,6 +25,7 @@ CARRY_LAST = 2
 STATE_FFE = 3
 STATE_NEXT = 4
 STATE_DFE = 5
+STATE_EXPORT = 6
 STATE_REFRESH = 9
 
 # Model switch for comparisons only: False runs the move without the rule that
@@ -34,6 +35,10 @@ FOLLOW_GAIN = True
 # in the round phase of its slot (tap 1 of every pair is read in phase 0)
 FOLLOW_WINDOWS = 4095
 FOLLOW_PHASE = 0
+# Model switch for comparisons only: False runs without the return after a slide-back
+RETURN_RULE = True
+# A pair moved by -1 returns once DFE tap 1 falls below the training level less an eighth
+RETURN_SHIFT = 3
 
 
 @dataclass(frozen=True)
@@ -154,6 +159,8 @@ class Aligner:
         # Gain-following counter and gain reference of every pair
         self.follow = [0] * PAIRS
         self.reference = [0] * PAIRS
+        self.returning = []
+        self.returns = []
 
     def start_follow(self, pair, gain):
         """A move by -1 of `pair` lands: tap 1 follows the gain from this window on."""
@@ -173,7 +180,13 @@ class Aligner:
                 directions[p] = follow_step(gains[p], self.reference[p])
                 self.reference[p] += directions[p] * (self.reference[p] >> 3)
             self.follow[p] -= 1
+        self.close_returns()
         return directions
+
+    def close_returns(self):
+        """A returning pair stops following from the window after its return."""
+        for p in self.returning:
+            self.follow[p] = 0
 
     def blocks(self, pair, T):
         return any(move.pair == pair and move.blocks(T) for move in self.moves)
@@ -190,16 +203,35 @@ class Aligner:
         align = list(self.align)
         for move in self.due(T + 1):
             align[move.pair] += move.step
+        for p in self.returning:
+            align[p] = 0
         self.align = tuple(align)
 
-    def check(self, T, settings, state, ref_pair, settled, precursor, postcursor, mse):
+    def slid_back(self, T, state, tap_one, level_one):
+        """Pairs whose a_p returns from -1 to 0 at the end of window T.
+
+        After a move by -1 the old cursor, the larger sample, is the first
+        postcursor, so DFE tap 1 starts at the training level and grows. A pair
+        that slides back decides on the old cursor again and drives the tap
+        towards its old small value.
+        """
+        if not RETURN_RULE or self.done or not STATE_FFE <= state <= STATE_DFE:
+            return []
+        floor = level_one - level_one / (1 << RETURN_SHIFT)
+        return [p for p in range(PAIRS)
+                if self.align[p] == ALIGN_MIN and tap_one[p] < floor and not self.blocks(p, T)]
+
+    def check(self, T, settings, state, ref_pair, settled, precursor, postcursor, mse,
+              tap_one=None, level_one=0):
         """Check of window T on the values held in it. Returns the moves decided."""
         decided = []
         training = state in (STATE_FFE, STATE_NEXT)
+        self.returning = [] if tap_one is None else self.slid_back(T, state, tap_one, level_one)
+        self.returns.extend((T, p) for p in self.returning)
         for p in range(PAIRS):
             quiet = settings.level == 0 or mse[p] < 1 << settings.level
             active = (settings.enable and p != ref_pair and training and settled and quiet
-                      and not self.done and not self.blocks(p, T))
+                      and not self.done and not self.blocks(p, T) and p not in self.returning)
             step = (precursor_step(precursor[p], postcursor[p], self.align[p], settings)
                     if active else 0)
             if not step:
@@ -218,7 +250,9 @@ class Aligner:
         if counting:
             self.settle = min(self.settle + 1, SETTLE_MAX)
         flying = any(move.in_flight(T) for move in self.moves)
-        if STATE_DFE <= state <= STATE_REFRESH and not flying:
+        # A pair that moved by -1 may still slide back until export
+        watching = RETURN_RULE and state < STATE_EXPORT and any(self.follow)
+        if STATE_DFE <= state <= STATE_REFRESH and not flying and not watching:
             self.done = True
         self.moves = [move for move in self.moves if not move.over(T)]
 
@@ -233,4 +267,5 @@ class Aligner:
         self.count = [0] * PAIRS
         self.settle = 0
         self.follow = [0] * PAIRS
+        self.returning = []
         self.moves = [move if move.window <= W else replace(move, step=0) for move in self.moves]

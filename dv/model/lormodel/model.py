@@ -597,8 +597,9 @@ class RefModel:
             settled = released and locked and aligner.settle >= settings.settle * SETTLE_UNIT
         precursor = (self.ffe[:, FFE_PRECURSOR] >> GUARD).tolist()
         postcursor = (self.ffe[:, FFE_MAIN + 1] >> GUARD).tolist()
+        tap_one = (self.dfe[:, 0] >> GUARD).tolist()
         aligner.check(T, settings, self.state, cfg.ref_pair, settled, precursor, postcursor,
-                      self.status["mse"])
+                      self.status["mse"], tap_one, DFE_CURSOR_VALUE)
         aligner.advance(T, self.state, self._loop_on(cfg.start_ted) and released and locked)
         aligner.land(T)
 

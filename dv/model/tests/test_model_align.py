@@ -1,6 +1,7 @@
 import numpy as np
 import pytest
 
+from lormodel import align as align_rule
 from lormodel import config as reg
 from model_drive import Run, freeze_all, short_config
 
@@ -11,6 +12,8 @@ CURSOR_REGISTER = 2048 << 8
 SIXTEENTH = 256
 # Windows from the first FFE-state window, with AGC and echo of 8 windows each
 FFE_FIRST = 17
+# Dwell 2: the check decides in the fourth FFE window, the lanes read the move 3 later
+MOVED_WINDOW = FFE_FIRST + 6
 
 
 def align_ctrl(enable=1, dwell=2, minus=6, plus=20, settle=0, level=0):
@@ -290,20 +293,22 @@ def test_switch_index_takes_the_alignment():
 
 
 def test_restart_returns_the_alignment_to_zero():
-    # An MSE of the newest squared error always fails a data threshold of 1
-    cfg = align_config(ffe=30, nxt=10, dfe=10, **{"0xD8": 1, "0x58": 0})
+    # An MSE of the newest squared error always fails a data threshold of 1.
+    # The DFE state outlasts the wait of the done bit after the move by -1.
+    cfg = align_config(ffe=30, nxt=10, dfe=4100, **{"0xD8": 1, "0x58": 0})
     run = Run(cfg)
     preload(run, -2000)
-    step_quiet(run, 90)
+    step_quiet(run, 4200)
     states = run.loops["state"]
     restart = next(T for T in range(1, len(states)) if states[T] == 1 and states[T - 1] == 5)
     align = [out.debug["align"] for out in run.out]
     done = [out.debug["align_done"] for out in run.out]
     assert align[restart][PAIR] == -1 and done[restart] == 1
     assert align[restart + 1] == (0, 0, 0, 0) and done[restart + 1] == 0
-    # The first DFE window sets the done bit for the next window
+    # The done bit waits until the follow counter has run out
+    watched = MOVED_WINDOW + align_rule.FOLLOW_WINDOWS
     dfe_first = states.index(5)
-    assert done[dfe_first] == 0 and done[dfe_first + 1] == 1
+    assert done[dfe_first + 1] == 0 and done[watched] == 0 and done[watched + 1] == 1
 
 
 @pytest.mark.parametrize("level,moves", [(4, False), (30, True)])
