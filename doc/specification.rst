@@ -441,9 +441,9 @@ Return after a slide-back
 A pair can still slide back after a move by -1, mostly when it moved with a
 large error (``LEVEL`` 0). Its slicer then decides on the old cursor again,
 so its lane would be a symbol late while ``ALIGN`` reads -1. The slide-back
-can come more than 2,000 windows after the move, and the precursor of such a
-pair grows back slowly, so the check often does not ask for -1 again before
-it stops. We watch DFE tap 1 instead. On the new alignment the tap cancels
+can come more than a thousand windows after the move, and the precursor of
+such a pair grows back slowly, so the check often does not ask for -1 again
+before it stops. We watch DFE tap 1 instead. On the new alignment the tap cancels
 the old cursor, which is the larger sample, so it starts at the training
 level (2048 stated) and grows with the gain. A pair that slides back drives
 the tap towards its old small value.
