@@ -489,9 +489,10 @@ The PCS sees every lane at a fixed latency. An alignment of +1 decides each
 symbol one index later and takes one symbol off the pair's FIFO depth
 (``SKEW`` plus one minus the alignment), so a partner symbol reaches the PCS
 in the same window whatever alignment the pair takes, and the first precoded
-symbol still falls in window ``T_a + 32``. Alignment moves happen only in
-training, before ``STATUS.ALIGN_DONE`` is set, and each can repeat or skip one
-training symbol on its lane. ``ALIGN`` is final once ``ALIGN_DONE`` reads 1,
+symbol still falls in window ``T_a + 32``. Alignment moves, and the returns
+of pairs that slide back after a move, happen only in training, before
+``STATUS.ALIGN_DONE`` is set, and each can repeat or skip one training symbol
+on its lane. ``ALIGN`` is final once ``ALIGN_DONE`` reads 1,
 which is always the case by the export state.
 
 A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start
