@@ -28,7 +28,8 @@ def moved_run(skew=(0, 0, 0, 0), **writes):
     run = Run(align_config(skew=skew, **writes), keep_coefficients=True)
     preload(run, -2000)
     step_to(run, BLOCK_END + 1)
-    assert [out.debug["align"][PAIR] for out in run.out][MOVED_WINDOW - 1:MOVED_WINDOW + 1] == [0, -1]
+    align_held = [out.debug["align"][PAIR] for out in run.out]
+    assert align_held[MOVED_WINDOW - 1:MOVED_WINDOW + 1] == [0, -1]
     return run
 
 
