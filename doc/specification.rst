@@ -285,8 +285,9 @@ puts a precursor above the main tap.
 The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
 ``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the
 reference loop has settled (below), ``LEVEL`` is 0 or ``MSE_p[T] < 2^LEVEL``,
-``ALIGN_DONE`` is not held and ``T`` lies outside the block of a move of that
-pair. A dwell counter ``k_p`` (16 bits, reset 0) counts the consecutive
+``ALIGN_DONE`` is not held, the pair's return flag ``z_p`` is 0 (see Return
+after a slide-back) and ``T`` lies outside the block of a move of that pair.
+A dwell counter ``k_p`` (16 bits, reset 0) counts the consecutive
 active windows that ask for a direction:
 
 * in a window that is not active or asks for none, ``k_p[T+1] = 0``;
@@ -457,8 +458,9 @@ Let ``b_p`` be the stated value of DFE tap 1 of pair ``p`` held in window
 * ``b_p < 1792``, the training level less an eighth.
 
 A return sets ``a_p[T + 1] = 0``, ``h_p[T + 1] = 0`` (in place of the
-count-down) and ``k_p[T + 1] = 0``, and the check of the pair is not active
-in window ``T``, so it decides no move there. In window ``T`` itself the
+count-down), ``k_p[T + 1] = 0`` and the pair's return flag ``z_p[T + 1] = 1``
+(1 bit, reset 0). The check of the pair is not active in window ``T``, so it
+decides no move there. In window ``T`` itself the
 follow rule still acts on ``h_p[T]``. A return never meets a move edge of
 the same pair, since the edge lies inside the block.
 The return touches no tap, because the pair's taps already serve its old
@@ -469,14 +471,16 @@ the pair changes, so there is no qualify block, no carry and no gap in the
 MSE average. Clearing ``h_p`` ends the gain following, which serves only the
 new alignment.
 
-The check can move the pair again once it asks for a direction, so in the
-FFE and NEXT states a pair can move and return more than once. Every such
-cycle takes hundreds of windows, because tap 1 falls slowly, and each one
-ends with ``a_p`` matching the taps. A move by +1 has no return, since it
-delays the whole trained filter and the pair decides as it did before.
+The check of a pair whose ``z_p`` is set is never active, so the pair keeps
+its old alignment until a start-up restart. Its precursor soon asks for -1
+again, and without the flag the pair would move and slide back once more.
+In the two-sample runs every such second move slid back, and the lost
+training time left one pair deciding only 96.9 % of its training symbols
+right. A move by +1 has no return, since it delays the whole trained filter
+and the pair decides as it did before.
 
-Per pair the return needs one comparator on the stated tap 1 and a term in
-the next-state logic of ``a_p``, ``h_p`` and ``k_p``. A run without a move
+Per pair the return needs one comparator on the stated tap 1, the flag
+``z_p`` and a term in the next-state logic of ``a_p``, ``h_p`` and ``k_p``. A run without a move
 by -1 never has ``a_p = -1``, so it is unchanged.
 
 Final choice, restart and retrain
@@ -491,11 +495,11 @@ waits in the DFE state until 4,095 windows after the move or until a return
 has cleared ``h_p``, so that a pair that slides back early in the DFE state
 still returns first. Without a move by -1 the wait never applies. No check
 and no return is active once it is set, so ``ALIGN`` is final while
-``ALIGN_DONE`` reads 1. A retrain keeps ``a_p``, ``ALIGN_DONE`` and the
-coefficients, because the equalizer is already on its alignment.
+``ALIGN_DONE`` reads 1. A retrain keeps ``a_p``, ``z_p``, ``ALIGN_DONE`` and
+the coefficients, because the equalizer is already on its alignment.
 
-A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``u`` and ``ALIGN_DONE`` at the
-edge that ends the restart window ``W``, so they read their reset values from
+A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``z_p``, ``u`` and
+``ALIGN_DONE`` at the edge that ends the restart window ``W``, so they read their reset values from
 window ``W + 1``. The coefficients are not moved back, since the clear round
 zeroes them. A move whose edge is the end of ``W`` or later (decided in
 ``W - 2`` or later) is dropped, but its block and its carry still apply. A
