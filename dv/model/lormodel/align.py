@@ -161,6 +161,8 @@ class Aligner:
         self.reference = [0] * PAIRS
         self.returning = []
         self.returns = []
+        # Return flag of every pair, which holds its check off until a restart
+        self.returned = [False] * PAIRS
 
     def start_follow(self, pair, gain):
         """A move by -1 of `pair` lands: tap 1 follows the gain from this window on."""
@@ -205,6 +207,7 @@ class Aligner:
             align[move.pair] += move.step
         for p in self.returning:
             align[p] = 0
+            self.returned[p] = True
         self.align = tuple(align)
 
     def slid_back(self, T, state, tap_one, level_one):
@@ -231,7 +234,8 @@ class Aligner:
         for p in range(PAIRS):
             quiet = settings.level == 0 or mse[p] < 1 << settings.level
             active = (settings.enable and p != ref_pair and training and settled and quiet
-                      and not self.done and not self.blocks(p, T) and p not in self.returning)
+                      and not self.done and not self.blocks(p, T) and not self.returned[p]
+                      and p not in self.returning)
             step = (precursor_step(precursor[p], postcursor[p], self.align[p], settings)
                     if active else 0)
             if not step:
@@ -268,4 +272,5 @@ class Aligner:
         self.settle = 0
         self.follow = [0] * PAIRS
         self.returning = []
+        self.returned = [False] * PAIRS
         self.moves = [move if move.window <= W else replace(move, step=0) for move in self.moves]

@@ -104,18 +104,23 @@ def test_return_in_the_dfe_state_comes_before_the_done_bit():
     assert done[201] == 0 and done[202] == 1
 
 
-def test_check_can_move_the_pair_again_after_a_return():
+def test_returned_pair_is_not_moved_again():
     run = moved_run()
     set_tap_one(run, 0)
     ffe = run.model.coefficients()["ffe"].copy()
     ffe[PAIR, 3] = -2000 << 8
     run.model.set_coefficients(ffe=ffe)
-    T = len(run.out)
-    step_quiet(run, 12)
-    moves = [(move.decided, move.step) for move in run.model.aligner.decisions]
-    # Dwell 2: the return window does not count, and the fourth window after it decides
-    assert moves == [(DECIDED, -1), (T + 4, -1)]
-    assert run.out[-1].debug["align"][PAIR] == -1
+    step_quiet(run, 40)
+    aligner = run.model.aligner
+    # The precursor asks for -1 in every window, and the check stays off
+    assert [(move.decided, move.step) for move in aligner.decisions] == [(DECIDED, -1)]
+    assert run.out[-1].debug["align"][PAIR] == 0
+    assert aligner.returned == [False, True, False, False]
+    assert aligner.count[PAIR] == 0
+
+    # A start-up restart clears the flag
+    aligner.restart(len(run.out))
+    assert aligner.returned == [False] * 4
 
 
 def test_move_by_plus_one_has_no_return():
