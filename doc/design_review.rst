@@ -718,11 +718,12 @@ a move, and overlapping blocks.
      - High
      - Fixed in the specification (Symbol alignment, Return after a
        slide-back) and in both models. A pair at ``a_p = -1`` whose DFE tap
-       1 falls below 1792 returns to ``a_p = 0`` without a tap change, and
-       ``ALIGN_DONE`` waits in the DFE state until ``h_p`` is 0, so a
-       slide-back early in the DFE state still returns. The check asking
-       for -1 again is not enough, because a slid-back pair's precursor
-       often stays short of ``-L * MINUS`` until the check stops
+       1 falls below 1792 returns to ``a_p = 0`` without a tap change and is
+       not moved again until a restart, and ``ALIGN_DONE`` waits in the DFE
+       state until ``h_p`` is 0, so a slide-back early in the DFE state
+       still returns. The check asking for -1 again is not enough, because a
+       slid-back pair's precursor often stays short of ``-L * MINUS`` until
+       the check stops
      - ``test_model_slide_back.py``, the two-sample case with ``LEVEL`` 0
        (``dv/targets/README.rst``, Return after a slide-back),
        ``align_starts.py``
