@@ -444,10 +444,10 @@ large error (``LEVEL`` 0). Its slicer then decides on the old cursor again,
 so its lane would be a symbol late while ``ALIGN`` reads -1. The slide-back
 can come more than a thousand windows after the move, and the precursor of
 such a pair grows back slowly, so the check often does not ask for -1 again
-before it stops. We watch DFE tap 1 instead. On the new alignment the tap cancels
-the old cursor, which is the larger sample, so it starts at the training
-level (2048 stated) and grows with the gain. A pair that slides back drives
-the tap towards its old small value.
+before it stops. We watch DFE tap 1 instead. On the new alignment the tap
+cancels the old cursor, which is the larger sample, so it starts at the
+training level (2048 stated) and grows with the gain. A pair that slides
+back drives the tap towards its old small value.
 
 Let ``b_p`` be the stated value of DFE tap 1 of pair ``p`` held in window
 ``T`` (``reg >> 8``). The pair returns in window ``T`` when
@@ -460,9 +460,10 @@ Let ``b_p`` be the stated value of DFE tap 1 of pair ``p`` held in window
 A return sets ``a_p[T + 1] = 0``, ``h_p[T + 1] = 0`` (in place of the
 count-down), ``k_p[T + 1] = 0`` and the pair's return flag ``z_p[T + 1] = 1``
 (1 bit, reset 0). The check of the pair is not active in window ``T``, so it
-decides no move there. In window ``T`` itself the
-follow rule still acts on ``h_p[T]``. A return never meets a move edge of
-the same pair, since the edge lies inside the block.
+decides no move there. In window ``T`` itself the follow rule still acts on
+``h_p[T]``. A return never meets a move edge of the same pair, since the
+edge lies inside the block.
+
 The return touches no tap, because the pair's taps already serve its old
 alignment, and the slicer goes on deciding exactly as before. Only the
 deskew depth changes, one place back, and the output side realigns the
@@ -474,14 +475,14 @@ new alignment.
 The check of a pair whose ``z_p`` is set is never active, so the pair keeps
 its old alignment until a start-up restart. Its precursor soon asks for -1
 again, and without the flag the pair would move and slide back once more.
-In the two-sample runs every such second move slid back, and the lost
-training time left one pair deciding only 96.9 % of its training symbols
-right. A move by +1 has no return, since it delays the whole trained filter
+In the two-sample runs of ``dv/targets/README.rst`` the one second move slid
+back too, and the lost training time left that pair deciding only 96.9 % of
+its training symbols right. A move by +1 has no return, since it delays the whole trained filter
 and the pair decides as it did before.
 
 Per pair the return needs one comparator on the stated tap 1, the flag
-``z_p`` and a term in the next-state logic of ``a_p``, ``h_p`` and ``k_p``. A run without a move
-by -1 never has ``a_p = -1``, so it is unchanged.
+``z_p`` and a term in the next-state logic of ``a_p``, ``h_p`` and ``k_p``.
+A run without a move by -1 never has ``a_p = -1``, so it is unchanged.
 
 Final choice, restart and retrain
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -499,8 +500,8 @@ and no return is active once it is set, so ``ALIGN`` is final while
 the coefficients, because the equalizer is already on its alignment.
 
 A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``z_p``, ``u`` and
-``ALIGN_DONE`` at the edge that ends the restart window ``W``, so they read their reset values from
-window ``W + 1``. The coefficients are not moved back, since the clear round
+``ALIGN_DONE`` at the edge that ends the restart window ``W``, so they read
+their reset values from window ``W + 1``. The coefficients are not moved back, since the clear round
 zeroes them. A move whose edge is the end of ``W`` or later (decided in
 ``W - 2`` or later) is dropped, but its block and its carry still apply. A
 move needs the FFE state, which begins at least 20 windows after ``W`` (the
