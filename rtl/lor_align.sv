@@ -7,7 +7,9 @@
 // move by -1 also needs the precursor the MINUS level below the first
 // postcursor tap. We send the move two windows after the decision, so that
 // the FFE, the DFE and the alignment status change at the same edge, and hold
-// the pair's qualify low for 29 windows from the decision.
+// the pair's qualify low for 29 windows from the decision. A pair moved by -1
+// whose DFE tap 1 falls back under the training level less an eighth has slid
+// back onto its old cursor, so we return it to 0 and leave every tap alone.
 module lor_align
   import lor_pkg::*;
 (
@@ -28,8 +30,10 @@ module lor_align
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_i,
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_post_i,
     input logic [NumPairs-1:0][31:0] mon_align_mse_i,
+    input logic [NumPairs-1:0][DfeW-1:0] slc_align_tap_i,
     output align_status_t align_all_status_o,
-    output align_move_t align_all_move_o
+    output align_move_t align_all_move_o,
+    output logic [NumPairs-1:0] align_slc_follow_o
 );
 
   localparam int unsigned LevelW = FfeW + 1;
@@ -154,21 +158,41 @@ module lor_align
     assign later = later_q;
   end
 
-  // Dwell and decision
+  // Slide-back, on DFE tap 1 as the lanes read it in slot 0
+  localparam int signed TrainingTap = Pam2Level << DfeFracW;
+  localparam logic signed [DfeW-1:0] SlideLevel = DfeW'(TrainingTap - (TrainingTap >>> 3));
+
+  logic [NumPairs-1:0] tap_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_low_q <= '0;
+    end else if (tb_i.run && (tb_i.slot == SlotW'(0))) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        tap_low_q[p] <= $signed(slc_align_tap_i[p]) < SlideLevel;
+      end
+    end
+  end
+
+  // Dwell, decision and return
   logic [NumPairs-1:0][AlignDwellW-1:0] dwell_q;
   logic [NumPairs-1:0][BlockCountW-1:0] block_q;
   logic [NumPairs-1:0] active;
   logic [NumPairs-1:0] decide;
+  logic [NumPairs-1:0] back;
   logic done_q;
   logic training;
+  logic returning;
 
   assign training = (seq_align_state_i == SeqFfe) || (seq_align_state_i == SeqNext);
+  assign returning = (seq_align_state_i >= SeqFfe) && (seq_align_state_i <= SeqDfe) && !done_q;
 
   always_comb begin
     logic [AlignDwellW:0] dwell_next;
     for (int unsigned p = 0; p < NumPairs; p++) begin
+      back[p] = returning && (align_q[p] == AlignMinus) && (block_q[p] == '0) && tap_low_q[p];
       active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) && training &&
-          settled && !done_q && (block_q[p] == '0) &&
+          settled && !done_q && (block_q[p] == '0) && !back[p] &&
           ((cfg_i.align.level == '0) || ((mon_align_mse_i[p] >> cfg_i.align.level) == '0));
       dwell_next = {1'b0, dwell_q[p]} + 1'b1;
       decide[p] = active[p] && ask[p] &&
@@ -234,6 +258,30 @@ module lor_align
   assign apply  = restart ? '0 : apply_q;
   assign flight = |(decided_q | pending_q);
 
+  // Gain following for 4095 windows after a move by -1, ended by a return
+  logic [NumPairs-1:0][AlignFollowW-1:0] follow_q;
+  logic [NumPairs-1:0] following;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_q <= '0;
+    end else if (window_load) begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        if (restart || back[p]) begin
+          follow_q[p] <= '0;
+        end else if (apply[p] && !apply_later_q[p]) begin
+          follow_q[p] <= '1;
+        end else if (following[p]) begin
+          follow_q[p] <= follow_q[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_following
+    assign following[p] = follow_q[p] != '0;
+  end
+
   // Alignment and final choice
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,9 +295,14 @@ module lor_align
         for (int unsigned p = 0; p < NumPairs; p++) begin
           if (apply[p]) begin
             align_q[p] <= apply_later_q[p] ? align_q[p] + 1'b1 : align_q[p] - 1'b1;
+          end else if (back[p]) begin
+            align_q[p] <= '0;
           end
         end
-        if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && !flight) begin
+        // The DFE state also waits for the gain following, so that a pair
+        // sliding back there still returns before the choice is final
+        if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && !flight &&
+            ((seq_align_state_i >= SeqExport) || (following == '0))) begin
           done_q <= 1'b1;
         end
       end
@@ -266,5 +319,7 @@ module lor_align
     align_all_move_o.apply = apply;
     align_all_move_o.later = apply_later_q;
   end
+
+  assign align_slc_follow_o = following;
 
 endmodule

@@ -218,6 +218,7 @@ package lor_pkg;
   localparam int unsigned AlignSettleShift = 8;
   localparam int unsigned AlignDwellW = 16;
   localparam int unsigned AlignSettleW = 16;
+  localparam int unsigned AlignFollowW = 12;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 

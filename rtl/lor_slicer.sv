@@ -23,15 +23,16 @@ module lor_slicer
     input align_move_t align_slc_move_i,
     input align_status_t align_slc_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [NumPairs-1:0] align_slc_follow_i,
     input logic [NumPairs-1:0][SoftW-1:0] ffe_slc_soft_s8_i,
     input logic [NumPairs-1:0] rxf_slc_clip_block_i,
     input logic [NumPairs-1:0][GainW-1:0] rxf_slc_gain_i,
-    input logic seq_slc_restart_i,
     output slicer_out_t [NumPairs-1:0] slc_all_out_s9_o,
     output logic [NumPairs-1:0] slc_all_qualify_o,
     output logic slc_mon_realign_block_o,
     output logic [NumPairs-1:0] slc_mon_align_block_o,
     output logic [NumPairs-1:0][DfeTaps-1:0] slc_lms_dec_hist_s9_o,
+    output logic [NumPairs-1:0][DfeW-1:0] slc_align_tap_o,
     output logic [DfeLmsLanes-1:0][CoefW-1:0] slc_lms_coef_o,
     input logic [DfeLmsLanes-1:0][CoefW-1:0] lms_slc_coef_i,
     input logic [DfeLmsLanes-1:0] lms_slc_wen_i,
@@ -197,17 +198,14 @@ module lor_slicer
   end
 
   // Tap 1 follows the gain
-  // For 4095 windows after a move by -1 the reference r steps by its own
-  // eighth toward the gain, once per round in the read window of tap 1, and
-  // the write-back of tap 1 then carries w +/- (w >>> 3).
-  localparam int unsigned FollowCountW = 12;
+  // While lor_align holds the follow flag after a move by -1, the reference r
+  // steps by its own eighth toward the gain, once per round in the read window
+  // of tap 1, and the write-back of tap 1 then carries w +/- (w >>> 3).
   localparam int unsigned FollowShift = 3;
-  localparam logic [FollowCountW-1:0] FollowWindows = '1;
   localparam logic [PhaseW-1:0] FollowReadPhase = '0;
   localparam int unsigned ScaleW = DfeRegW + 1;
 
   logic [NumPairs-1:0] move_earlier;
-  logic [NumPairs-1:0][FollowCountW-1:0] follow_count_q;
   logic [NumPairs-1:0][GainW-1:0] follow_ref_q;
   logic [NumPairs-1:0][GainW:0] follow_up_s1_q;
   logic [NumPairs-1:0][GainW-1:0] follow_down_s1_q;
@@ -224,20 +222,12 @@ module lor_slicer
   assign follow_window = (tb_i.phase == FollowReadPhase) && (seq_slc_state_i <= SeqDfe) &&
       !cfg_i.group[GrpDfe].freeze;
 
-  // Counter and reference
+  // Reference
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      follow_count_q <= '0;
-      follow_ref_q   <= '0;
+      follow_ref_q <= '0;
     end else if (tb_i.win_edge) begin
       for (int unsigned p = 0; p < NumPairs; p++) begin
-        if (seq_slc_restart_i) begin
-          follow_count_q[p] <= '0;
-        end else if (move_earlier[p]) begin
-          follow_count_q[p] <= FollowWindows;
-        end else if (follow_count_q[p] != '0) begin
-          follow_count_q[p] <= follow_count_q[p] - 1'b1;
-        end
         if (move_earlier[p]) begin
           follow_ref_q[p] <= rxf_slc_gain_i[p];
         end else if (follow_raise_q[p]) begin
@@ -259,7 +249,7 @@ module lor_slicer
       for (int unsigned p = 0; p < NumPairs; p++) begin
         follow_up_s1_q[p] <= {1'b0, follow_ref_q[p]} + (GainW + 1)'(follow_ref_q[p] >> FollowShift);
         follow_down_s1_q[p] <= follow_ref_q[p] - (follow_ref_q[p] >> FollowShift);
-        follow_live_s1_q[p] <= follow_window && (follow_count_q[p] != '0) &&
+        follow_live_s1_q[p] <= follow_window && align_slc_follow_i[p] &&
             ((follow_ref_q[p] >> FollowShift) != '0);
       end
     end
@@ -338,6 +328,8 @@ module lor_slicer
 
       assign tap_stated[p][k] = tap_q[p][k][DfeRegW-1:GuardW];
     end
+
+    assign slc_align_tap_o[p] = tap_stated[p][0];
   end
 
   // Pair slicers

@@ -109,6 +109,8 @@ module lor_top
   logic signed [LineOffW-1:0] afe_all_line_offset;
   align_status_t align_all_status;
   align_move_t align_all_move;
+  logic [NumPairs-1:0] align_slc_follow;
+  logic [NumPairs-1:0][DfeW-1:0] slc_align_tap;
   logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre;
   logic [NumPairs-1:0][FfeW-1:0] ffe_align_post;
   logic [NumPairs-1:0] slc_mon_align_block;
@@ -235,15 +237,16 @@ module lor_top
       .ted_slc_realign_i(ted_all_realign_q),
       .align_slc_move_i(align_all_move),
       .align_slc_status_i(align_all_status),
+      .align_slc_follow_i(align_slc_follow),
       .ffe_slc_soft_s8_i(ffe_all_soft_s8),
       .rxf_slc_clip_block_i(rxf_slc_clip_block_q),
       .rxf_slc_gain_i(rxf_csr_gain_q),
-      .seq_slc_restart_i(seq_all_restart_q),
       .slc_all_out_s9_o(slc_all_out_s9),
       .slc_all_qualify_o(slc_all_qualify),
       .slc_mon_realign_block_o(slc_mon_realign_block),
       .slc_mon_align_block_o(slc_mon_align_block),
       .slc_lms_dec_hist_s9_o(slc_lms_dec_hist_s9),
+      .slc_align_tap_o(slc_align_tap),
       .slc_lms_coef_o(slc_lms_coef),
       .lms_slc_coef_i(lms_slc_coef),
       .lms_slc_wen_i(lms_slc_wen),
@@ -324,8 +327,10 @@ module lor_top
       .ffe_align_pre_i(ffe_align_pre),
       .ffe_align_post_i(ffe_align_post),
       .mon_align_mse_i(mon_csr_mse_q),
+      .slc_align_tap_i(slc_align_tap),
       .align_all_status_o(align_all_status),
-      .align_all_move_o(align_all_move)
+      .align_all_move_o(align_all_move),
+      .align_slc_follow_o(align_slc_follow)
   );
 
   // Start-up sequencer

@@ -6,13 +6,17 @@ module lor_align_chk
     input logic rst_ni,
     input timebase_t tb_i,
     input csr_cfg_t cfg_i,
+    input seq_state_e seq_align_state_i,
     input logic seq_align_restart_i,
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_i,
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_post_i,
+    input logic [NumPairs-1:0][DfeW-1:0] slc_align_tap_i,
     input logic [NumPairs-1:0] decide,
     input logic [NumPairs-1:0] later,
+    input logic [NumPairs-1:0] back,
     input align_status_t align_all_status_o,
-    input align_move_t align_all_move_o
+    input align_move_t align_all_move_o,
+    input logic [NumPairs-1:0] align_slc_follow_o
 );
 
   logic checks_off;
@@ -66,6 +70,8 @@ module lor_align_chk
       align_all_status_o
   ) && $stable(
       align_all_move_o
+  ) && $stable(
+      align_slc_follow_o
   ));
 
   a_done_kept :
@@ -79,7 +85,27 @@ module lor_align_chk
   // The check stops once the choice is final
   a_no_decision_done :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      align_all_status_o.done |-> decide == '0);
+      align_all_status_o.done |-> decide == '0 && back == '0);
+
+  // In the DFE state the choice waits for the gain following of every pair
+  a_done_waits_follow :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load && !align_all_status_o.done && (seq_align_state_i == SeqDfe) &&
+      (align_slc_follow_o != '0) |=> !align_all_status_o.done);
+
+  // DFE tap 1 as the slicers read it, in slot 0
+  localparam int signed TrainingTap = Pam2Level * 4;
+  localparam int signed TapSlideLevel = TrainingTap - TrainingTap / 8;
+
+  logic [NumPairs-1:0][DfeW-1:0] tap_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_read_q <= '0;
+    end else if (tb_i.run && (tb_i.slot == SlotW'(0))) begin
+      tap_read_q <= slc_align_tap_i;
+    end
+  end
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     logic signed [AlignW-1:0] align;
@@ -140,9 +166,51 @@ module lor_align_chk
 
     a_hold :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        window_load && !seq_align_restart_i && !align_all_move_o.apply[p] |=> $stable(
+        window_load && !seq_align_restart_i && !align_all_move_o.apply[p] && !back[p] |=>
+        $stable(
         align_all_status_o.pair[p]
     ));
+
+    // A pair moved by -1 returns exactly when its tap 1 reads under the level
+    // outside its block, while the choice can still change
+    logic return_due;
+
+    assign return_due = (align == -2'sd1) && !align_all_move_o.block[p] &&
+        !align_all_status_o.done && (seq_align_state_i inside {SeqFfe, SeqNext, SeqDfe}) &&
+        (int'($signed(tap_read_q[p])) < TapSlideLevel);
+
+    a_return_rule :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load |-> back[p] == return_due);
+
+    a_return_no_move :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        back[p] |-> !decide[p] && !align_all_move_o.apply[p]);
+
+    a_return_clears :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load && back[p] |=> align_all_status_o.pair[p] == '0 && !align_slc_follow_o[p]);
+
+    // Gain following, 4095 windows from the edge of a move by -1
+    logic [11:0] follow_left_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        follow_left_q <= '0;
+      end else if (window_load) begin
+        if (seq_align_restart_i || back[p]) begin
+          follow_left_q <= '0;
+        end else if (align_all_move_o.apply[p] && !align_all_move_o.later[p]) begin
+          follow_left_q <= 12'd4095;
+        end else if (follow_left_q != '0) begin
+          follow_left_q <= follow_left_q - 12'd1;
+        end
+      end
+    end
+
+    a_follow_windows :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        align_slc_follow_o[p] == (follow_left_q != '0));
   end
 
 endmodule

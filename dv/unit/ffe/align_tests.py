@@ -10,6 +10,7 @@ from unit_bench import pack, reset_then_clock, to_signed
 
 PAIRS = 4
 FFE_W = 14
+DFE_W = 14
 ALIGN_W = 2
 SLOTS = 3
 PHASES = 4
@@ -18,6 +19,10 @@ SETTLE_UNIT = 256
 COUNT_MAX = 0xFFFF
 BLOCK_LAST = 29
 APPLY_DELAY = 2
+FOLLOW_WINDOWS = 4095
+# Stated DFE tap 1 under the training level (512 soft units, 2048 stated) less
+# an eighth shows a slide-back after a move by -1
+RETURN_LEVEL = 2048 - 2048 // 8
 # FFE taps 0-4, 5-9 and 10-15 are read in slots 0, 1 and 2
 CLASS_TAPS = (5, 5, 6)
 MAIN_TAP = 4
@@ -50,12 +55,13 @@ def minus_asks(ctrl, pre, post):
 
 
 class AlignModel:
-    """a_p, k_p, u, ALIGN_DONE and the moves in flight, one step per window."""
+    """a_p, k_p, h_p, u, ALIGN_DONE and the moves in flight, one step per window."""
 
     def __init__(self):
         self.align = [0] * PAIRS
         self.done = False
         self.count = [0] * PAIRS
+        self.follow = [0] * PAIRS
         self.settle = 0
         # Each move is [decided window, pair, step, dropped]
         self.moves = []
@@ -85,13 +91,26 @@ class AlignModel:
             settled = w["freq_locked"] and self.settle >= SETTLE_UNIT * ctrl["settle"]
         decided = []
         events = []
+        # Return after a slide-back, on DFE tap 1 held in window T
+        returning = [self.align[p] == -1 and STATE_FFE <= w["state"] <= STATE_DFE
+                     and not self.done and not self.block(p, T) and w["tap"][p] < RETURN_LEVEL
+                     for p in range(PAIRS)]
+        for p in range(PAIRS):
+            if (self.align[p] == -1 and not self.done and not self.block(p, T)
+                    and STATE_FFE <= w["state"] <= STATE_DFE):
+                if w["tap"][p] == RETURN_LEVEL - 1:
+                    events.append("return_edge")
+                elif w["tap"][p] == RETURN_LEVEL:
+                    events.append("return_edge_kept")
+            if returning[p]:
+                events.append(f"return_{'dfe' if w['state'] == STATE_DFE else 'check'}")
         for p in range(PAIRS):
             quiet = ctrl["level"] == 0 or w["mse"][p] < 1 << ctrl["level"]
             if not quiet and ctrl["enable"] and w["state"] in (STATE_FFE, STATE_NEXT):
                 events.append("mse_gate")
             active = (ctrl["enable"] and p != w["ref_pair"]
                       and w["state"] in (STATE_FFE, STATE_NEXT) and settled and quiet
-                      and not self.done and not self.block(p, T))
+                      and not self.done and not self.block(p, T) and not returning[p])
             pre = w["pre"][p]
             post = w["post"][p]
             delta = 0
@@ -127,15 +146,26 @@ class AlignModel:
         if w["loop_ted"] and w["freq_locked"]:
             self.settle = min(self.settle + 1, COUNT_MAX)
         flying = any(m[0] + 1 <= T <= m[0] + APPLY_DELAY for m in self.moves)
+        # The DFE state waits for the gain following of every pair
+        waiting = w["state"] < STATE_EXPORT and any(self.follow)
         if STATE_DFE <= w["state"] <= STATE_REFRESH and not flying:
-            if not self.done:
+            if waiting and not self.done:
+                events.append("done_waits")
+            elif not self.done:
                 events.append("done")
-            self.done = True
+            self.done = self.done or not waiting
         for p in range(PAIRS):
             step = self.apply(p, T, w["restart"])
             if step:
                 self.align[p] += step
                 events.append("applied")
+            if returning[p]:
+                self.align[p] = 0
+                self.follow[p] = 0
+            elif step < 0:
+                self.follow[p] = FOLLOW_WINDOWS
+            elif self.follow[p]:
+                self.follow[p] -= 1
         self.moves.extend(decided)
         if w["restart"]:
             for m in self.moves:
@@ -145,6 +175,7 @@ class AlignModel:
             self.align = [0] * PAIRS
             self.done = False
             self.count = [0] * PAIRS
+            self.follow = [0] * PAIRS
             self.settle = 0
         self.moves = [m for m in self.moves if T + 1 <= m[0] + BLOCK_LAST]
         return events
@@ -154,9 +185,10 @@ class Stimulus:
     """Sequencer walk with restarts, loop flags and precursors that sit past
     the levels for stretches."""
 
-    def __init__(self, rng, post_rng):
+    def __init__(self, rng, post_rng, tap_rng):
         self.rng = rng
         self.post_rng = post_rng
+        self.tap_rng = tap_rng
         self.state = STATE_IDLE
         self.left = 3
         self.restart_next = False
@@ -170,6 +202,8 @@ class Stimulus:
         self.pre_left = [0] * PAIRS
         self.post_mode = [0] * PAIRS
         self.post_left = [0] * PAIRS
+        self.tap_mode = [0] * PAIRS
+        self.tap_left = [0] * PAIRS
         self.mse = [0] * PAIRS
 
     def new_ctrl(self):
@@ -224,6 +258,19 @@ class Stimulus:
             value = 0
         return min(max(value, low), high)
 
+    def tap_value(self, p):
+        """DFE tap 1, mostly above the return level with stretches on or under it."""
+        rng = self.tap_rng
+        low, high = -(1 << (DFE_W - 1)), (1 << (DFE_W - 1)) - 1
+        if self.tap_left[p] == 0:
+            self.tap_left[p] = rng.randrange(1, 60)
+            self.tap_mode[p] = rng.choice([
+                2048, 2048, 3300, RETURN_LEVEL, RETURN_LEVEL, RETURN_LEVEL - 1,
+                RETURN_LEVEL - 1, rng.randrange(0, RETURN_LEVEL), low, high, None])
+        self.tap_left[p] -= 1
+        mode = self.tap_mode[p]
+        return rng.randrange(low, high + 1) if mode is None else mode
+
     def window(self):
         rng = self.rng
         restart = 0
@@ -240,7 +287,8 @@ class Stimulus:
                          STATE_EXPORT: STATE_DATA, STATE_DATA: STATE_QUIET,
                          STATE_QUIET: STATE_REFRESH, STATE_REFRESH: STATE_DATA}
                 self.state = order[self.state]
-                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300)}
+                # The DFE state runs long enough for a pair to slide back there
+                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300), STATE_DFE: (2, 80)}
                 low, high = lengths.get(self.state, (2, 12))
                 self.left = rng.randrange(low, high)
                 if self.state == STATE_DATA and rng.random() < 0.5:
@@ -279,20 +327,21 @@ class Stimulus:
             "ref_pair": self.ref_pair,
             "pre": pre,
             "post": [self.post_value(p, pre[p]) for p in range(PAIRS)],
+            "tap": [self.tap_value(p) for p in range(PAIRS)],
             "mse": list(self.mse),
         }
 
 
 INPUTS = ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i", "role_master_i", "ref_pair_i",
           "align_ctrl_i", "state_i", "loop_ted_i", "restart_i", "acquired_i", "freq_locked_i",
-          "pre_i", "post_i", "mse_i"]
+          "pre_i", "post_i", "mse_i", "tap_i"]
 
 
-def random_taps(rng):
-    return [rng.randrange(-(1 << (FFE_W - 1)), 1 << (FFE_W - 1)) for _ in range(PAIRS)]
+def random_taps(rng, width=FFE_W):
+    return [rng.randrange(-(1 << (width - 1)), 1 << (width - 1)) for _ in range(PAIRS)]
 
 
-async def drive_window(dut, T, w, model, rng, post_rng):
+async def drive_window(dut, T, w, model, rng, post_rng, tap_rng):
     """Drive window T slot by slot, compare every slot with the model and step it."""
     ctrl = w["ctrl"]
     for slot in range(SLOTS):
@@ -317,6 +366,9 @@ async def drive_window(dut, T, w, model, rng, post_rng):
         post = w["post"] if slot == POST_SLOT else random_taps(post_rng)
         dut.pre_i.value = pack(pre, FFE_W)
         dut.post_i.value = pack(post, FFE_W)
+        # The slicers read DFE tap 1 in slot 0, ahead of its write-back
+        tap = w["tap"] if slot == 0 else random_taps(tap_rng, DFE_W)
+        dut.tap_i.value = pack(tap, DFE_W)
         await ReadOnly()
 
         seen_align = [to_signed(int(dut.align_o.value) >> (ALIGN_W * p), ALIGN_W)
@@ -341,6 +393,9 @@ async def drive_window(dut, T, w, model, rng, post_rng):
                     f"window {T} pair {p}: later {(later >> p) & 1}, step {step}")
         assert int(dut.carry_o.value) == int(model.carry(T)), (
             f"window {T}: carry {int(dut.carry_o.value)}, expected {int(model.carry(T))}")
+        follow = int(dut.follow_o.value)
+        expected = sum(1 << p for p in range(PAIRS) if model.follow[p])
+        assert follow == expected, f"window {T} slot {slot}: follow {follow:04b}, {expected:04b}"
 
     return model.step(T, w)
 
@@ -350,8 +405,10 @@ async def random_training(dut):
     rng = random.Random(11)
     # The postcursor draws from its own stream, so it leaves the other cases as they were
     post_rng = random.Random(12)
+    # So do the DFE taps
+    tap_rng = random.Random(13)
     model = AlignModel()
-    stimulus = Stimulus(rng, post_rng)
+    stimulus = Stimulus(rng, post_rng, tap_rng)
     counts = {}
 
     await reset_then_clock(dut, INPUTS)
@@ -360,7 +417,7 @@ async def random_training(dut):
     for T in range(windows):
         w = stimulus.window()
         ctrl = w["ctrl"]
-        for event in await drive_window(dut, T, w, model, rng, post_rng):
+        for event in await drive_window(dut, T, w, model, rng, post_rng, tap_rng):
             counts[event] = counts.get(event, 0) + 1
         if w["restart"]:
             counts["restart"] = counts.get("restart", 0) + 1
@@ -370,7 +427,8 @@ async def random_training(dut):
     dut._log.info("cases: %s", counts)
     for key in ["decide_up", "decide_down", "applied", "dropped", "done", "restart",
                 "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate",
-                "post_refused", "post_equal"]:
+                "post_refused", "post_equal", "return_check", "return_dfe", "return_edge",
+                "return_edge_kept", "done_waits"]:
         assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
 
 
@@ -407,12 +465,65 @@ async def postcursor_cases(dut):
              "freq_locked": 1, "loop_ted": 1, "ref_pair": 0,
              "pre": [pre if p == pair else 0 for p in range(PAIRS)],
              "post": [post if p == pair else 0 for p in range(PAIRS)],
-             "mse": [0] * PAIRS}
+             "tap": [2048] * PAIRS, "mse": [0] * PAIRS}
         # Four windows of asking, the move acts at the edge two windows after the decision
         for T in range(12):
-            events += await drive_window(dut, T, w, model, rng, rng)
+            events += await drive_window(dut, T, w, model, rng, rng, rng)
         seen = to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W)
         dut._log.info("precursor %d, postcursor %d: alignment %d, events %s",
                       pre, post, seen, sorted(set(events)))
         assert seen == expected, (
             f"precursor {pre}, postcursor {post}: alignment {seen}, expected {expected}")
+
+
+# Pair 1 asks for -1 in windows 0 to 3 (DWELL 2), decides in window 3 and holds
+# a_p = -1 and the follow flag from window 6. Its block ends with window 32. From
+# window 33 its DFE tap 1 reads `tap` and the state is `state`. Each case gives
+# a_p, the follow flag and ALIGN_DONE held in window 40.
+RETURN_CASES = [
+    (RETURN_LEVEL - 1, STATE_FFE, 0, 0, 0),
+    (RETURN_LEVEL, STATE_FFE, -1, 1, 0),
+    (-8192, STATE_NEXT, 0, 0, 0),
+    (RETURN_LEVEL - 1, STATE_DFE, 0, 0, 1),
+    (RETURN_LEVEL, STATE_DFE, -1, 1, 0),
+    (RETURN_LEVEL - 1, STATE_EXPORT, -1, 1, 1),
+]
+
+
+@cocotb.test()
+async def return_cases(dut):
+    rng = random.Random(6)
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+    pair = 1
+    ctrl = {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0}
+    for tap, state, align, follow, done in RETURN_CASES:
+        await FallingEdge(dut.clk)
+        dut.tb_run_i.value = 0
+        dut.rst_n.value = 0
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        model = AlignModel()
+        events = []
+        trace = []
+        for T in range(41):
+            late = T >= 33
+            w = {"ctrl": ctrl, "state": state if late else STATE_FFE, "restart": 0,
+                 "role_master": 1, "acquired": 1, "freq_locked": 1, "loop_ted": 1,
+                 "ref_pair": 0,
+                 "pre": [-2000 if p == pair and T < 4 else 0 for p in range(PAIRS)],
+                 "post": [-464 if p == pair and T < 4 else 0 for p in range(PAIRS)],
+                 "tap": [tap if p == pair and late else 2048 for p in range(PAIRS)],
+                 "mse": [0] * PAIRS}
+            events += await drive_window(dut, T, w, model, rng, rng, rng)
+            trace.append(to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W))
+        seen = (trace[-1], (int(dut.follow_o.value) >> pair) & 1, int(dut.align_done_o.value))
+        dut._log.info("tap %d, state %d: a_p, follow, done %s, events %s", tap, state, seen,
+                      sorted(set(events)))
+        assert trace[5] == 0 and all(a == -1 for a in trace[6:34]), (
+            f"tap {tap}, state {state}: alignment by window {trace}")
+        assert seen == (align, follow, done), (
+            f"tap {tap}, state {state}: a_p, follow and ALIGN_DONE {seen} in window 40, "
+            f"{(align, follow, done)} expected")

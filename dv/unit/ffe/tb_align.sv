@@ -19,12 +19,14 @@ module tb_align
     input logic [NumPairs-1:0][FfeW-1:0] pre_i,
     input logic [NumPairs-1:0][FfeW-1:0] post_i,
     input logic [NumPairs-1:0][31:0] mse_i,
+    input logic [NumPairs-1:0][DfeW-1:0] tap_i,
     output logic align_done_o,
     output logic [NumPairs-1:0][AlignW-1:0] align_o,
     output logic [NumPairs-1:0] block_o,
     output logic carry_o,
     output logic [NumPairs-1:0] apply_o,
-    output logic [NumPairs-1:0] later_o
+    output logic [NumPairs-1:0] later_o,
+    output logic [NumPairs-1:0] follow_o
 );
 
   timebase_t tb;
@@ -65,8 +67,10 @@ module tb_align
       .ffe_align_pre_i(pre_i),
       .ffe_align_post_i(post_i),
       .mon_align_mse_i(mse_i),
+      .slc_align_tap_i(tap_i),
       .align_all_status_o(status),
-      .align_all_move_o(move)
+      .align_all_move_o(move),
+      .align_slc_follow_o(follow_o)
   );
 
   assign align_done_o = status.done;
