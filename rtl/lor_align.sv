@@ -3,13 +3,13 @@
 // Every pair other than the reference pair watches the stated value of its
 // FFE first precursor. Once the reference loop has settled and the pair's MSE
 // is under 2^LEVEL, a precursor that stays past the MINUS or PLUS level for
-// 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol. A
-// move by -1 also needs the precursor the MINUS level below the first
-// postcursor tap. We send the move two windows after the decision, so that
-// the FFE, the DFE and the alignment status change at the same edge, and hold
-// the pair's qualify low for 29 windows from the decision. A pair moved by -1
-// whose DFE tap 1 falls back under the training level less an eighth has slid
-// back onto its old cursor, so we return it to 0 and leave every tap alone.
+// 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol (by -1
+// only with the precursor also the MINUS level below the first postcursor
+// tap). We send the move two windows after the decision, so that the FFE, the
+// DFE and the alignment status change at the same edge, and hold the pair's
+// qualify low for 29 windows from the decision. A pair moved by -1 whose DFE
+// tap 1 falls back under the training level less an eighth has slid back onto
+// its old cursor, so we return it to 0 and leave every tap alone.
 module lor_align
   import lor_pkg::*;
 (
@@ -182,15 +182,15 @@ module lor_align
   logic [NumPairs-1:0] back;
   logic done_q;
   logic training;
-  logic returning;
+  logic return_open;
 
   assign training = (seq_align_state_i == SeqFfe) || (seq_align_state_i == SeqNext);
-  assign returning = (seq_align_state_i >= SeqFfe) && (seq_align_state_i <= SeqDfe) && !done_q;
+  assign return_open = (seq_align_state_i >= SeqFfe) && (seq_align_state_i <= SeqDfe) && !done_q;
 
   always_comb begin
     logic [AlignDwellW:0] dwell_next;
     for (int unsigned p = 0; p < NumPairs; p++) begin
-      back[p] = returning && (align_q[p] == AlignMinus) && (block_q[p] == '0) && tap_low_q[p];
+      back[p] = return_open && (align_q[p] == AlignMinus) && (block_q[p] == '0) && tap_low_q[p];
       active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) && training &&
           settled && !done_q && (block_q[p] == '0) && !back[p] &&
           ((cfg_i.align.level == '0) || ((mon_align_mse_i[p] >> cfg_i.align.level) == '0));

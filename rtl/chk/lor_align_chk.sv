@@ -173,11 +173,13 @@ module lor_align_chk
 
     // A pair moved by -1 returns exactly when its tap 1 reads under the level
     // outside its block, while the choice can still change
+    logic signed [DfeW-1:0] tap_read;
     logic return_due;
 
+    assign tap_read = tap_read_q[p];
     assign return_due = (align == -2'sd1) && !align_all_move_o.block[p] &&
         !align_all_status_o.done && (seq_align_state_i inside {SeqFfe, SeqNext, SeqDfe}) &&
-        (int'($signed(tap_read_q[p])) < TapSlideLevel);
+        (int'(tap_read) < TapSlideLevel);
 
     a_return_rule :
     assert property (@(posedge clk_i) disable iff (checks_off)
