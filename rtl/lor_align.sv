@@ -9,7 +9,8 @@
 // DFE and the alignment status change at the same edge, and hold the pair's
 // qualify low for 29 windows from the decision. A pair moved by -1 whose DFE
 // tap 1 falls back under the training level less an eighth has slid back onto
-// its old cursor, so we return it to 0 and leave every tap alone.
+// its old cursor, so we return it to 0, leave every tap alone and keep its
+// check off until a restart.
 module lor_align
   import lor_pkg::*;
 (
@@ -180,6 +181,7 @@ module lor_align
   logic [NumPairs-1:0] active;
   logic [NumPairs-1:0] decide;
   logic [NumPairs-1:0] back;
+  logic [NumPairs-1:0] returned_q;
   logic done_q;
   logic training;
   logic return_open;
@@ -192,7 +194,7 @@ module lor_align
     for (int unsigned p = 0; p < NumPairs; p++) begin
       back[p] = return_open && (align_q[p] == AlignMinus) && (block_q[p] == '0) && tap_low_q[p];
       active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) && training &&
-          settled && !done_q && (block_q[p] == '0) && !back[p] &&
+          settled && !done_q && (block_q[p] == '0) && !back[p] && !returned_q[p] &&
           ((cfg_i.align.level == '0) || ((mon_align_mse_i[p] >> cfg_i.align.level) == '0));
       dwell_next = {1'b0, dwell_q[p]} + 1'b1;
       decide[p] = active[p] && ask[p] &&
@@ -211,6 +213,15 @@ module lor_align
           dwell_q[p] <= dwell_q[p] + 1'b1;
         end
       end
+    end
+  end
+
+  // A returned pair is not moved again, also across a retrain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+    end else if (window_load) begin
+      returned_q <= restart ? '0 : returned_q | back;
     end
   end
 

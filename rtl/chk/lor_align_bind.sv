@@ -12,6 +12,7 @@ bind lor_align lor_align_chk u_align_chk (
     .decide(decide),
     .later(later),
     .back(back),
+    .returned_q(returned_q),
     .align_all_status_o(align_all_status_o),
     .align_all_move_o(align_all_move_o),
     .align_slc_follow_o(align_slc_follow_o)

@@ -14,6 +14,7 @@ module lor_align_chk
     input logic [NumPairs-1:0] decide,
     input logic [NumPairs-1:0] later,
     input logic [NumPairs-1:0] back,
+    input logic [NumPairs-1:0] returned_q,
     input align_status_t align_all_status_o,
     input align_move_t align_all_move_o,
     input logic [NumPairs-1:0] align_slc_follow_o
@@ -192,6 +193,25 @@ module lor_align_chk
     a_return_clears :
     assert property (@(posedge clk_i) disable iff (checks_off)
         window_load && back[p] |=> align_all_status_o.pair[p] == '0 && !align_slc_follow_o[p]);
+
+    // A returned pair is not moved again until a restart
+    logic returned_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        returned_seen_q <= 1'b0;
+      end else if (restart_edge) begin
+        returned_seen_q <= 1'b0;
+      end else if (window_load && back[p]) begin
+        returned_seen_q <= 1'b1;
+      end
+    end
+
+    a_returned_flag :
+    assert property (@(posedge clk_i) disable iff (checks_off) returned_q[p] == returned_seen_q);
+
+    a_returned_no_move :
+    assert property (@(posedge clk_i) disable iff (checks_off) returned_seen_q |-> !decide[p]);
 
     // Gain following, 4095 windows from the edge of a move by -1
     logic [11:0] follow_left_q;

@@ -62,6 +62,7 @@ class AlignModel:
         self.done = False
         self.count = [0] * PAIRS
         self.follow = [0] * PAIRS
+        self.returned = [False] * PAIRS
         self.settle = 0
         # Each move is [decided window, pair, step, dropped]
         self.moves = []
@@ -108,9 +109,12 @@ class AlignModel:
             quiet = ctrl["level"] == 0 or w["mse"][p] < 1 << ctrl["level"]
             if not quiet and ctrl["enable"] and w["state"] in (STATE_FFE, STATE_NEXT):
                 events.append("mse_gate")
-            active = (ctrl["enable"] and p != w["ref_pair"]
-                      and w["state"] in (STATE_FFE, STATE_NEXT) and settled and quiet
-                      and not self.done and not self.block(p, T) and not returning[p])
+            checked = (ctrl["enable"] and p != w["ref_pair"]
+                       and w["state"] in (STATE_FFE, STATE_NEXT) and settled and quiet
+                       and not self.done and not self.block(p, T) and not returning[p])
+            if checked and self.returned[p] and minus_asks(ctrl, w["pre"][p], w["post"][p]):
+                events.append("returned_held")
+            active = checked and not self.returned[p]
             pre = w["pre"][p]
             post = w["post"][p]
             delta = 0
@@ -162,6 +166,7 @@ class AlignModel:
             if returning[p]:
                 self.align[p] = 0
                 self.follow[p] = 0
+                self.returned[p] = True
             elif step < 0:
                 self.follow[p] = FOLLOW_WINDOWS
             elif self.follow[p]:
@@ -176,6 +181,7 @@ class AlignModel:
             self.done = False
             self.count = [0] * PAIRS
             self.follow = [0] * PAIRS
+            self.returned = [False] * PAIRS
             self.settle = 0
         self.moves = [m for m in self.moves if T + 1 <= m[0] + BLOCK_LAST]
         return events
@@ -263,7 +269,7 @@ class Stimulus:
         rng = self.tap_rng
         low, high = -(1 << (DFE_W - 1)), (1 << (DFE_W - 1)) - 1
         if self.tap_left[p] == 0:
-            self.tap_left[p] = rng.randrange(1, 60)
+            self.tap_left[p] = rng.randrange(1, 400)
             self.tap_mode[p] = rng.choice([
                 2048, 2048, 3300, RETURN_LEVEL, RETURN_LEVEL, RETURN_LEVEL - 1,
                 RETURN_LEVEL - 1, rng.randrange(0, RETURN_LEVEL), low, high, None])
@@ -288,7 +294,7 @@ class Stimulus:
                          STATE_QUIET: STATE_REFRESH, STATE_REFRESH: STATE_DATA}
                 self.state = order[self.state]
                 # The DFE state runs long enough for a pair to slide back there
-                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300), STATE_DFE: (2, 80)}
+                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300), STATE_DFE: (2, 300)}
                 low, high = lengths.get(self.state, (2, 12))
                 self.left = rng.randrange(low, high)
                 if self.state == STATE_DATA and rng.random() < 0.5:
@@ -413,7 +419,7 @@ async def random_training(dut):
 
     await reset_then_clock(dut, INPUTS)
 
-    windows = 40000
+    windows = 60000
     for T in range(windows):
         w = stimulus.window()
         ctrl = w["ctrl"]
@@ -428,7 +434,7 @@ async def random_training(dut):
     for key in ["decide_up", "decide_down", "applied", "dropped", "done", "restart",
                 "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate",
                 "post_refused", "post_equal", "return_check", "return_dfe", "return_edge",
-                "return_edge_kept", "done_waits"]:
+                "return_edge_kept", "done_waits", "returned_held"]:
         assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
 
 
@@ -479,7 +485,8 @@ async def postcursor_cases(dut):
 # Pair 1 asks for -1 in windows 0 to 3 (DWELL 2), decides in window 3 and holds
 # a_p = -1 and the follow flag from window 6. Its block ends with window 32. From
 # window 33 its DFE tap 1 reads `tap` and the state is `state`. Each case gives
-# a_p, the follow flag and ALIGN_DONE held in window 40.
+# a_p, the follow flag and ALIGN_DONE held in window 40. From window 34 the
+# precursor asks for -1 again, which would move a pair at a_p = 0 from window 40.
 RETURN_CASES = [
     (RETURN_LEVEL - 1, STATE_FFE, 0, 0, 0),
     (RETURN_LEVEL, STATE_FFE, -1, 1, 0),
@@ -513,8 +520,8 @@ async def return_cases(dut):
             w = {"ctrl": ctrl, "state": state if late else STATE_FFE, "restart": 0,
                  "role_master": 1, "acquired": 1, "freq_locked": 1, "loop_ted": 1,
                  "ref_pair": 0,
-                 "pre": [-2000 if p == pair and T < 4 else 0 for p in range(PAIRS)],
-                 "post": [-464 if p == pair and T < 4 else 0 for p in range(PAIRS)],
+                 "pre": [-2000 if p == pair and (T < 4 or T >= 34) else 0 for p in range(PAIRS)],
+                 "post": [-464 if p == pair and (T < 4 or T >= 34) else 0 for p in range(PAIRS)],
                  "tap": [tap if p == pair and late else 2048 for p in range(PAIRS)],
                  "mse": [0] * PAIRS}
             events += await drive_window(dut, T, w, model, rng, rng, rng)
