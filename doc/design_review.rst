@@ -717,7 +717,7 @@ a move, and overlapping blocks.
        export check and MSE alarm see a good pair.
      - High
      - Fixed in the specification (Symbol alignment, Return after a
-       slide-back) and in both models. A pair at ``a_p = -1`` whose DFE tap
+       slide-back), in both models and in ``lor_align``. A pair at ``a_p = -1`` whose DFE tap
        1 falls below 1792 returns to ``a_p = 0`` without a tap change and is
        not moved again until a restart, and ``ALIGN_DONE`` waits in the DFE
        state until ``h_p`` is 0, so a slide-back early in the DFE state
@@ -726,7 +726,9 @@ a move, and overlapping blocks.
        the check stops
      - ``test_model_slide_back.py``, the two-sample case with ``LEVEL`` 0
        (``dv/targets/README.rst``, Return after a slide-back),
-       ``align_starts.py``
+       ``align_starts.py``, ``test_align_slide`` (seed 8 passes, seed 4 is
+       expected to fail, README known issues) and the checker assertions
+       ``a_return_rule`` and ``a_returned_no_move``
    * - R6-3
      - After a move by -1 the gain loop raises the gain by the ratio of the
        two samples within about 150 windows, while DFE tap 1 needs over

@@ -215,9 +215,15 @@ def test_full_10m_startup():
     run_top("top_full", "lor_full.f", "top_full", testcase="startup_10m")
 
 
-# About 16,000 windows, 12 minutes on the shared machine
-@pytest.mark.xfail(reason="pairs 2 and 3 slide back to their old sample after their move by -1 "
-                   "and decide the partner's previous symbol while ALIGN reads -1, and nothing "
-                   "detects it; the design matches the model", strict=False)
-def test_align_slide():
-    run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_slide")
+# About 16,000 windows, 5 to 12 minutes on the shared machine. Pairs 2 and 3 of
+# seed 4 and pairs 1 and 2 of seed 8 slide back after their move by -1.
+@pytest.mark.parametrize("seed", [
+    pytest.param(4, marks=pytest.mark.xfail(
+        reason="pairs 2 and 3 return after their slide-back and follow the partner, but "
+        "pair 3 then decides about 98.8 % of its training symbols right in the model, "
+        "under the 99 % asked; the design matches the model", strict=False)),
+    8,
+])
+def test_align_slide(seed):
+    run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_slide",
+            env={"LOR_SLIDE_SEED": str(seed)})

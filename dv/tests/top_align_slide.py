@@ -1,5 +1,6 @@
 """Moves by -1 on pairs that see every partner symbol as two samples."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -85,8 +86,9 @@ class AlignSlide(LorTest):
     """Every pair but the reference pair takes its larger sample as the cursor, moves
     by -1 in the FFE state and must decide the partner's symbols from ALIGN_DONE on."""
 
-    # In the model pairs 2 and 3 slide back on this seed
-    seed = 4
+    # Two-sample seed, LOR_SLIDE_SEED (pairs 2 and 3 slide back on seed 4, pairs 1 and 2
+    # on seed 8)
+    seed = int(os.environ.get("LOR_SLIDE_SEED", "4"))
     data_windows = 1200
     limit = 20_000
 
@@ -133,13 +135,17 @@ class AlignSlide(LorTest):
         # Alignment in the design against the model's moves
         moves = [(move.decided, move.pair, move.step)
                  for move in env.run.model.aligner.decisions]
+        returns = list(env.run.model.aligner.returns)
         self.results["alignment moves (window, pair, step)"] = moves
+        self.results["returns after a slide-back (window, pair)"] = returns
         self.results["ALIGN"] = align
         self.results["ALIGN_DONE from window"] = watch.done
         status = (await env.read("STATUS")).data
         check(status & regmap.STATUS_ALIGN_DONE, f"STATUS 0x{status:08X} without ALIGN_DONE")
-        expected = [sum(step for _, moved, step in moves if moved == pair) for pair in PAIRS]
-        check(align == expected, f"ALIGN reads {align}, the model's moves {moves} give {expected}")
+        expected = [sum(step for _, moved, step in moves if moved == pair)
+                    + sum(1 for _, back in returns if back == pair) for pair in PAIRS]
+        check(align == expected, f"ALIGN reads {align}, the model's moves {moves} and returns "
+              f"{returns} give {expected}")
 
         while env.run.model.window < switched + self.data_windows:
             await env.pins.cycles(3 * 50)

@@ -291,8 +291,11 @@ restart counter and missed six whose X never reaches an output.
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
 | Pairs half a symbol behind the reference pair miss the SNR criterion at 30 m, and at 100 m on seed 3 | Data mode holds at every length on seeds 1 to 3. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 miss by up to 3.1 dB (seed 2), and the double-precision model misses too (pairs 2 and 3 of seed 1 by 0.7 and 0.3 dB). The gap is the FFE's adaptation: a first precursor left at the timing target on pairs that adapt tap 3 (1.6 to 2.4 dB) and a tail not shortened past the precoder taps (0.9 to 1.6 dB), located with `stages.py`. An FFE `MU_TRACK` of 10 instead of 12 made 30 m seed 1 pass, but it was tried on that channel only and the reset value is unchanged (`dv/targets/README.rst`, The 30 m gap). At 100 m pair 2 of seed 3 misses by 0.7 dB |
-| `test_align_short` fails: its pair 1 moves by -1 and does not retrain | After a move by -1 DFE tap 1 now follows the gain in eighths for 4,095 windows (specification, The move), which made the reduced `pair_skew_link` stimulus hold at 7 of 7 start windows in the model (3 of 7 before) and the 1 m half-skew runs pass. In `test_align_short` pair 1 still decides only 69 % of the partner's symbols right (45 % before), bit-exact with the model. In the model the starts that still fail have a pair that moves late (4,000 windows before data) or never, which the rule cannot help (`dv/targets/README.rst`, A rising gain after a move by -1). The test passed before the LMS rounding change. The slicer unit bench has no case of the rule yet and no checker assertion covers it, so the RTL is checked only by that top-level run and the rest of `make test`. `test_align_plus` reaches a move by +1 at `SKEW` 0 and 12, bit-exact, but with `PLUS` 2 only, and the moved pairs' gain runs down to 0 (7 % right), so it is marked expected to fail too. No model run reached a move by +1 at the reset `PLUS` |
-| Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-2, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). A pair that slides back after a move keeps `ALIGN` at -1 and its lane a symbol late (R6-2). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
+| `test_align_short` fails: its pair 1 moves by -1 and does not retrain | After a move by -1 DFE tap 1 now follows the gain in eighths for 4,095 windows (specification, The move), which made the reduced `pair_skew_link` stimulus hold at 7 of 7 start windows in the model (3 of 7 before) and the 1 m half-skew runs pass. In `test_align_short` pair 1 still decides only 69 % of the partner's symbols right (45 % before), bit-exact with the model. In the model the starts that still fail have a pair that moves late (4,000 windows before data) or never, which the rule cannot help (`dv/targets/README.rst`, A rising gain after a move by -1). The test passed before the LMS rounding change. The slicer unit bench has no case of the rule yet, and the checker of `lor_align` covers only its 4,095 windows (`a_follow_windows`), not the scaling, so the scaling is checked only by that top-level run and the rest of `make test`. `test_align_plus` reaches a move by +1 at `SKEW` 0 and 12, bit-exact, but with `PLUS` 2 only, and the moved pairs' gain runs down to 0 (7 % right), so it is marked expected to fail too. No model run reached a move by +1 at the reset `PLUS` |
+| Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
+| `test_align_slide[4]` fails: pair 3 decides about 98.8 % of its training symbols right after its return | On the two-sample stimulus of seed 4 pairs 2 and 3 slide back after their move by -1. Both now return to `ALIGN` 0 and their lanes follow the partner, but in the model pair 3 then decides 98.80 % of its training symbols right against the 99 % the test asks (`dv/targets/README.rst`, Return after a slide-back). Seed 5 pair 3, which never slides back, misses the same way in the model runs (98.55 %). `test_align_slide[8]`, whose pairs 1 and 2 slide back and return, passes |
+| A pair that returns after a slide-back keeps its old alignment until a start-up restart | The return flag keeps the pair's check off, because without it a pair moved and slid back a second time and lost the training time (96.91 % right on seed 3 of the two-sample runs). On the specification's 1 m example that alignment is the worse one, with the cursor on the larger sample and a precursor the FFE must cancel |
+| The model's FFE reads the stored tap 3 register of a pair that becomes the reference pair | With `REF_PAIR` 1 in idle, a write of 0x00011000 to tap 3 of pair 0 and then `REF_PAIR` 0, the design's lanes read 0 for that tap, as the pin asks, while the model multiplies the stored value (lane 0 soft output 712 in the design and 720 in the model in window 39). The specification does not yet say what the register of a pair holds when it becomes the reference pair, so `test_window_reference_pair` clears each precursor before its pair becomes the reference pair |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |

@@ -88,6 +88,10 @@ computation on the plant.
 | `test_retrain_in_switch_window` | reduced | The interrupts case with a 40-window DFE phase and `MSE_CTRL` 3: the export check restarts the start-up once, and the MSE alarm then retrains from data inside every pair's switch window, whose errors must stay unqualified | 54 s |
 | `test_noisy_startup_restart` | reduced | Short start-up at the reset thresholds on a channel with raised noise (`noise_db` -20 in this test only): the export check fails and the start-up restarts from AGC | see the test |
 | `test_coefficient_window` | reduced | Writes meeting updates, in a clip freeze, to a frozen group and in quiet, refused taps, addresses outside the blocks, every tap read, access phases within 17 and 18 cycles | 57 s |
+| `test_held_history` (`retrain_history_ffe`, `_next`, `_dfe`, `retrain_echo_dfe`) | reduced | Short start-up to data mode on random words, every DFE tap written through the window forty windows into data, then an MSE-alarm retrain into the FFE, NEXT or DFE state. The soft output and decision of the first training index after the retrain must take the held history a(m) to a(m-23), and a history one place off must give other values. `retrain_echo_dfe` adapts the DFE from the echo state and retrains into it, and all 96 DFE taps read through the window must follow the update rule with entry k of the held history (all +1 for a residual-mode index) | 9 to 13 s processor |
+| `test_window_reference_pair` | reduced | In idle a `CTRL` write moves `REF_PAIR`, ending in each of the 12 round cycles, and a write to FFE tap 3 of the new reference pair starts in the next cycle. It must end with `PSLVERR` in its third access cycle and leave the tap as it was, and the same write to the pair that has just stopped being the reference pair must be accepted | 12 s processor |
+| `test_acquired_after_refresh` | reduced | Master role, `TED_ACQUIRE` 8, quiet and refresh of 10 windows, then the reference pair's ADC word held at 1023 into data mode so that its clip block keeps the loop from running. `STATUS` must read 0x867 in the first data window and 0x8E7 from the second, with the loop idle | 13 s processor |
+| `test_align_slide[4]`, `test_align_slide[8]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state and some slide back. From `ALIGN_DONE` on every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. Seed 4 is expected to fail (pair 3 at about 98.8 % after its return, README known issues) | about 260 to 290 s processor each |
 | `test_clip_freeze` | reduced | A clip burst in round phase 2 on pair 1 in the DFE phase. No tap of the pair moves while it is frozen and every tap moves in the round after | 28 s |
 | `test_diag_reflections` | reduced | Connectors at 2.5 m (head bank) and 7 m (tail bank), two searches after 5,000 echo windows checked against the channel's placed reflections | 66 s |
 | `test_diag_reflections_full` (slow) | full | The same with connectors at 10 m and 60 m of a 100 m link | not run |
