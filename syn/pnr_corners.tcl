@@ -1,4 +1,4 @@
-# Setup and hold slack, power and area of the routed block at each corner
+# Setup, hold, recovery and removal slack, power and area of the routed block at each corner
 define_corners WC BC
 foreach corner {WC BC} {
   foreach lib $::env(${corner}_LIBS) {
@@ -19,14 +19,33 @@ if {[file exists $::env(RESULTS)/6_final.spef]} {
 }
 set_propagated_clock [all_clocks]
 
+# Worst path of every path group, sorted by its check. Output checks count as
+# setup and hold, and recovery and removal are those of the reset pins.
 foreach corner {WC BC} {
-  foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -scenes $corner] 0]
-    if {$path eq ""} {
+  foreach delay {max min} {
+    foreach path [find_timing_paths -path_delay $delay -group_path_count 1 -scenes $corner] {
+      set role [$path check_role]
+      switch -glob -- $role {
+        recovery { set check recovery }
+        removal { set check removal }
+        *setup { set check setup }
+        *hold { set check hold }
+        default { error "unknown check $role at corner $corner" }
+      }
+      set slack [$path slack]
+      if {![info exists worst($check)] || $slack < [lindex $worst($check) 0]} {
+        set worst($check) [list $slack [get_full_name [$path pin]]]
+      }
+    }
+  }
+  foreach check {setup hold recovery removal} {
+    if {![info exists worst($check)]} {
       error "no $check path at corner $corner"
     }
-    puts "slack $corner $check [sta::format_time [$path slack] 2] ps"
+    lassign $worst($check) slack pin
+    puts "slack $corner $check [sta::format_time $slack 2] ps at $pin"
   }
+  array unset worst
   puts "== power $corner =="
   report_power -scene $corner
 }

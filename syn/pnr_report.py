@@ -1,4 +1,4 @@
-"""Summary of a layout run, which fails on negative slack, an unrouted net or a DRC violation."""
+"""Summary of a layout run, which fails on negative slack of any check, an unrouted net or a DRC violation."""
 
 import re
 import sys
@@ -31,7 +31,7 @@ def main():
     rows.append(("Utilization", f"{area.group(2)} %"))
 
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in ("setup", "hold", "recovery", "removal"):
             slack = section(corners, rf"^slack {corner} {check} (-?[0-9.]+) ps",
                             f"{check} slack at {corner}")
             rows.append((f"Worst {check} slack, {corner}", f"{float(slack.group(1)):+.1f} ps"))
