@@ -1,4 +1,4 @@
-"""Worst setup slack per unit and the worst paths from the OpenSTA run on lor_top."""
+"""Worst setup, recovery and removal slack per unit and the worst paths from the OpenSTA run on lor_top."""
 
 import argparse
 import re
@@ -46,6 +46,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("report", type=Path, help="OpenSTA log")
     parser.add_argument("endpoints", type=Path, help="endpoint and slack per line")
+    parser.add_argument("resets", type=Path, help="reset pin, recovery and removal slack per line")
     args = parser.parse_args()
     errors = []
 
@@ -56,6 +57,13 @@ def main():
     tns = re.search(r"^tns max (-?[0-9.]+)", data_text, re.MULTILINE)
     paths = read_paths(data_text)
     reset_paths = read_paths(reset_text)
+    release = {}
+    for check in ("recovery", "removal"):
+        found = re.search(rf"^worst {check} slack (-?[0-9.]+)", reset_text, re.MULTILINE)
+        if found:
+            release[check] = float(found.group(1))
+        else:
+            errors.append(f"no worst {check} slack line")
     if not marker:
         errors.append("no data path section")
     if not worst:
@@ -71,7 +79,7 @@ def main():
             errors.append(line.strip())
 
     # Endpoint slacks per unit
-    per_unit = defaultdict(lambda: [float("inf"), 0, 0])
+    per_unit = defaultdict(lambda: [float("inf"), 0, 0, float("inf"), float("inf")])
     lines = args.endpoints.read_text().splitlines() if args.endpoints.is_file() else []
     for line in lines:
         name, _, value = line.rpartition(" ")
@@ -84,11 +92,26 @@ def main():
         entry[2] += slack < 0
     if not per_unit:
         errors.append("no timed endpoint")
+    resets = 0
+    lines = args.resets.read_text().splitlines() if args.resets.is_file() else []
+    for line in lines:
+        fields = line.split()
+        if len(fields) != 3:
+            errors.append(f"unparsed reset slack line: {line}")
+            continue
+        entry = per_unit[unit_of(fields[0])]
+        for column, value in ((3, fields[1]), (4, fields[2])):
+            if value not in ("INF", "inf"):
+                entry[column] = min(entry[column], float(value))
+        resets += 1
+    if not resets:
+        errors.append("no timed reset pin")
 
-    print(f"{'unit':<14} {'worst slack ps':>15} {'endpoints':>10} {'failing':>8}")
+    print(f"{'unit':<14} {'worst slack ps':>15} {'endpoints':>10} {'failing':>8} "
+          f"{'recovery ps':>12} {'removal ps':>11}")
     for unit in sorted(per_unit, key=lambda u: per_unit[u][0]):
-        low, count, failing = per_unit[unit]
-        print(f"{unit:<14} {low:>15.1f} {count:>10} {failing:>8}")
+        low, count, failing, recovery, removal = per_unit[unit]
+        print(f"{unit:<14} {low:>15.1f} {count:>10} {failing:>8} {recovery:>12.1f} {removal:>11.1f}")
     print()
     print(f"{'slack ps':>9}  {'from':<10} {'to':<10} path")
     for start, end, slack in reset_paths:
@@ -103,6 +126,10 @@ def main():
               f"{float(tns.group(1)):.1f} ps: {'met' if value >= 0 else 'missed'}")
         if value < 0:
             errors.append("setup timing is not met")
+    for check, value in release.items():
+        print(f"worst {check} slack {value:.1f} ps: {'met' if value >= 0 else 'missed'}")
+        if value < 0:
+            errors.append(f"{check} timing is not met")
     for error in errors:
         print(f"timing: {error}", file=sys.stderr)
     return 1 if errors else 0
