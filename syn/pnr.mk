@@ -26,3 +26,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
+
+# Hold repair after clock tree synthesis and global routing aims 20 ps above
+# zero, because the extracted parasitics of a routed block can give about
+# 11 ps less removal slack than the global-route estimate
+export HOLD_SLACK_MARGIN = 20
