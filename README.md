@@ -231,25 +231,42 @@ the whole design is now the APB read data.
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 from `syn/pnr.mk`, with the
-constraints of `syn/constraint.sdc`: a 1.667 ns clock, and every input and
-output other than clock and reset timed against it with a maximum delay of
-30 % of the period and a minimum delay of 20 ps. `LOR_SIZE` picks the reduced
-(default) or full size, and `LOR_UNIT` lays out one unit instead of `lor_top`
-(for example `LOR_UNIT=lor_align LOR_SIZE=full make pnr`). Each unit and size
-has its own folder under `$(BUILD)/pnr` (`lor_align_full` in the example).
-After synthesis `syn/pnr.sh` reads the cell count and stops above
-`LOR_PNR_MAX_CELLS` (60,000 by default), because about 60,000 ASAP7 cells
-take 18 GB in placement and routing and the machine has 24 GB. A small unit
-has more port bits than the die edge at 50 % utilization can hold, so the
-script lowers the core utilization until each port bit has 0.12 um of edge
-(`lor_align` with 923 port bits is placed at 34 %). After the last stage
-`syn/pnr_corners.tcl` times the routed design on its extracted parasitics at
-both corners and counts the signal nets that have two or more pins and no
-routed wire. `syn/pnr_report.py` prints area, utilization, setup and hold
-slack at WC and BC, power at both corners, the unrouted nets and the DRC
-count, which must agree with the router's last count. It fails when any of
-them is missing from the reports, and `make pnr` fails on a negative slack,
-an unrouted net or a DRC violation.
+constraints of `syn/constraint.sdc`. The clock is 1.667 ns, and every input
+and output other than the clock is timed against it with a maximum delay of
+30 % of the period. Inputs have a minimum delay of 20 ps, the sender's
+fastest clock to output. A unit's `rst_ni` is one of those inputs, because it
+is launched by the datapath reset synchronizer on `clk` and released to the
+cycle, so recovery and removal are timed at every reset pin of the unit.
+Outputs have a minimum delay of -66.5 ps, so an output must not change
+earlier than 66.5 ps after the clock edge. That is the hold of `DFFASRHQNx1`
+in the RVT Liberty files (26.5 ps at SS and 17.2 ps at FF for a 20 ps data
+edge against a 40 ps clock edge, the larger taken at both corners) plus
+40 ps of skew between the clock pins of two units. The top-level clock tree
+is not built, so we allow between two and three times the skew that clock
+tree synthesis leaves inside `lor_seq` and `lor_align` (15.8 and 12.9 ps
+after routing). Only the top-level `rst_n` has a false path, because it
+reaches nothing but the clears of the two synchronizers, whose second stage
+resolves a release anywhere in the cycle. Hold repair aims 20 ps above zero
+(`HOLD_SLACK_MARGIN` in `syn/pnr.mk`).
+
+`LOR_SIZE` picks the reduced (default) or full size, and `LOR_UNIT` lays out
+one unit instead of `lor_top` (for example `LOR_UNIT=lor_align LOR_SIZE=full
+make pnr`). Each unit and size has its own folder under `$(BUILD)/pnr`
+(`lor_align_full` in the example). After synthesis `syn/pnr.sh` reads the
+cell count and stops above `LOR_PNR_MAX_CELLS` (60,000 by default), because
+about 60,000 ASAP7 cells take 18 GB in placement and routing and the machine
+has 24 GB. A small unit has more port bits than the die edge at 50 %
+utilization can hold, so the script lowers the core utilization until each
+port bit has 0.12 um of edge (`lor_align` with 996 port bits is placed at
+37 %). After the last stage `syn/pnr_corners.tcl` times the routed design on
+its extracted parasitics at both corners, takes the worst path of every path
+group and sorts it by its check, and counts the signal nets that have two or
+more pins and no routed wire. `syn/pnr_report.py` prints area, utilization,
+setup, hold, recovery and removal slack at WC and BC, power at both corners,
+the unrouted nets and the DRC count, which must agree with the router's last
+count. It fails when any of them is missing from the reports, and `make pnr`
+fails on a negative slack of any of the four checks, an unrouted net or a
+DRC violation.
 
 Neither size of `lor_top` fits. `lor_ffe` maps to 41,048 cells in 5,620 um2,
 about 0.137 um2 per cell, so the 0.16 mm2 of the full block is about 1.2
@@ -258,15 +275,27 @@ engine, which leaves roughly 0.06 mm2 or 430,000 cells. Both are estimates.
 The layout is therefore made unit by unit. Two units have been laid out to
 the end, every net routed with no DRC violation and no negative slack:
 
-| Unit | Size | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Power WC / BC (mW) | Wall time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lor_seq | reduced (the same RTL as full) | 3,267 | 950 | 424.0 | 57 % | +339.7 / +541.4 | +3.0 / +7.9 | 0.46 / 0.73 | 75 min |
-| lor_align | full | 1,885 | 923 | 255.0 | 39 % | +437.1 / +581.2 | +4.5 / +7.9 | 0.26 / 0.41 | 52 min |
+| Unit | Size | Commit | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Power WC / BC (mW) | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lor_seq | reduced (the same RTL as full) | 8046aa1 | 3,159 | 967 | 441.0 | 60 % | +65.8 / +386.5 | +33.6 / +17.8 | +1,057.4 / +1,112.3 | +42.5 / +29.3 | 0.55 / 0.88 | 12 min |
+| lor_align | full | 2440d19 | 2,320 | 996 | 340.0 | 45 % | +381.3 / +597.5 | +7.4 / +9.1 | +818.1 / +1,002.4 | +26.8 / +22.3 | 0.43 / 0.69 | 46 min |
 
-Detailed routing takes most of the time (58 of the 75 minutes of `lor_seq`
-and 34 of the 52 minutes of `lor_align` on the shared machine), so `lor_ffe` and the larger units were not started.
-The `lor_ffe` run of the previous landing passed floorplan (5,843 um2, 52 %,
-+1.3 ps setup slack at WC) and was not finished.
+The worst setup and hold paths of `lor_seq` are its feed-throughs from
+`cfg_i` to the outputs (`seq_all_loop_o`, `seq_lms_group_o`), which carry the
+input's 20 ps and must still meet the receiver's 66.5 ps, so hold repair
+places delay cells on them, which leaves +65.8 ps of setup slack at WC. The
+`lor_align` run was made on that unit's RTL before the slide-back rule and
+with a hold repair margin of zero, and is not the final layout of the unit.
+The first `lor_seq` run on these
+constraints, with a hold repair margin of zero (commit 2440d19, 48 min on the
+loaded machine), routed cleanly but missed removal at WC by 4.5 ps at a reset
+pin and hold at BC by 0.6 ps at `seq_all_loop_o[0]`. After global routing
+both had been met (+6.4 and +0.6 ps) on the estimated parasitics, so the
+repair margin was raised to 20 ps, and the second run passed. Detailed
+routing takes most of the time (7 of the 12 minutes of `lor_seq`), and
+`lor_ffe` and the larger units were not started. The `lor_ffe` run of an
+earlier landing passed floorplan (5,843 um2, 52 %, +1.3 ps setup slack at
+WC) under the previous constraints and was not finished.
 
 `make gates` simulates the netlists of a finished `make pnr` of `LOR_UNIT`
 (`lor_seq` by default) in Icarus, the synthesized `1_2_yosys.v` and the
@@ -276,10 +305,14 @@ releases reset before the first clock edge and checks that every control
 output is known in reset and for 24 cycles after it, and it fails if no
 output was unknown before reset. The second is the unit's own bench test
 (`start_up_walk` for `lor_seq`, 400 windows checked against the sequencer
-model). Both netlists of `lor_seq` pass both tests. Note that the reset check
-sees the outputs only. When the reset was removed from one of seven sampled
-flops of `lor_seq` in a copy of the netlist, the check caught the flop of the
-restart counter and missed six whose X never reaches an output.
+model). Both netlists of the `lor_seq` run in the table pass both tests. Note
+that the reset check sees the outputs only. When the reset was removed from
+one of seven sampled flops of `lor_seq` in a copy of the netlist, the check
+caught the flop of the restart counter and missed six whose X never reaches
+an output.
+
+No ECO script or metal-change patch exists in the tree or its history, and
+every layout above comes from the flow alone.
 
 ## Known issues
 
