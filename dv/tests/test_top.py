@@ -172,6 +172,26 @@ def test_coefficient_window():
     run_top("top_window", "lor_reduced.f", "top_reduced", testcase="coefficient_window")
 
 
+# Decision history held through data mode, CTRL.REF_PAIR taken by a window write in its
+# first access cycle, and PHASE_ACQUIRED after quiet and refresh
+@pytest.mark.parametrize("case", [
+    "retrain_history_ffe",
+    "retrain_history_next",
+    "retrain_history_dfe",
+    "retrain_echo_dfe",
+])
+def test_held_history(case):
+    run_top("top_history", "lor_reduced.f", "top_reduced", testcase=case)
+
+
+def test_window_reference_pair():
+    run_top("top_window", "lor_reduced.f", "top_reduced", testcase="window_reference_pair")
+
+
+def test_acquired_after_refresh():
+    run_top("top_master", "lor_reduced.f", "top_reduced", testcase="acquired_after_refresh")
+
+
 def test_clip_freeze():
     run_top("top_window", "lor_reduced.f", "top_reduced", testcase="clip_freeze")
 
@@ -193,3 +213,11 @@ def test_full_100m_30k():
 @pytest.mark.slow
 def test_full_10m_startup():
     run_top("top_full", "lor_full.f", "top_full", testcase="startup_10m")
+
+
+# About 16,000 windows, 12 minutes on the shared machine
+@pytest.mark.xfail(reason="pairs 2 and 3 slide back to their old sample after their move by -1 "
+                   "and decide the partner's previous symbol while ALIGN reads -1, and nothing "
+                   "detects it; the design matches the model", strict=False)
+def test_align_slide():
+    run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_slide")
