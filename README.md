@@ -243,7 +243,7 @@ in the RVT Liberty files (26.5 ps at SS and 17.2 ps at FF for a 20 ps data
 edge against a 40 ps clock edge, the larger taken at both corners) plus
 40 ps of skew between the clock pins of two units. The top-level clock tree
 is not built, so we allow between two and three times the skew that clock
-tree synthesis leaves inside `lor_seq` and `lor_align` (15.8 and 12.9 ps
+tree synthesis leaves inside `lor_seq` and `lor_align` (15.8 and 13.7 ps
 after routing). Only the top-level `rst_n` has a false path, because it
 reaches nothing but the clears of the two synchronizers, whose second stage
 resolves a release anywhere in the cycle. Hold repair aims 20 ps above zero
@@ -257,8 +257,8 @@ cell count and stops above `LOR_PNR_MAX_CELLS` (60,000 by default), because
 about 60,000 ASAP7 cells take 18 GB in placement and routing and the machine
 has 24 GB. A small unit has more port bits than the die edge at 50 %
 utilization can hold, so the script lowers the core utilization until each
-port bit has 0.12 um of edge (`lor_align` with 996 port bits is placed at
-37 %). After the last stage `syn/pnr_corners.tcl` times the routed design on
+port bit has 0.12 um of edge (`lor_align` with 1,056 port bits is placed at
+39 %). After the last stage `syn/pnr_corners.tcl` times the routed design on
 its extracted parasitics at both corners, takes the worst path of every path
 group and sorts it by its check, and counts the signal nets that have two or
 more pins and no routed wire. `syn/pnr_report.py` prints area, utilization,
@@ -278,24 +278,27 @@ the end, every net routed with no DRC violation and no negative slack:
 | Unit | Size | Commit | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Power WC / BC (mW) | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | lor_seq | reduced (the same RTL as full) | 8046aa1 | 3,159 | 967 | 441.0 | 60 % | +65.8 / +386.5 | +33.6 / +17.8 | +1,057.4 / +1,112.3 | +42.5 / +29.3 | 0.55 / 0.88 | 12 min |
-| lor_align | full | 2440d19 | 2,320 | 996 | 340.0 | 45 % | +381.3 / +597.5 | +7.4 / +9.1 | +818.1 / +1,002.4 | +26.8 / +22.3 | 0.43 / 0.69 | 46 min |
+| lor_align | full | 239a7e0 | 2,799 | 1,056 | 410.0 | 47 % | +384.3 / +537.2 | +43.9 / +21.9 | +875.1 / +1,026.8 | +56.2 / +36.2 | 0.51 / 0.82 | 19 min |
 
 The worst setup and hold paths of `lor_seq` are its feed-throughs from
 `cfg_i` to the outputs (`seq_all_loop_o`, `seq_lms_group_o`), which carry the
 input's 20 ps and must still meet the receiver's 66.5 ps, so hold repair
 places delay cells on them, which leaves +65.8 ps of setup slack at WC. The
-`lor_align` run was made on that unit's RTL before the slide-back rule and
-with a hold repair margin of zero, and is not the final layout of the unit.
-The first `lor_seq` run on these
-constraints, with a hold repair margin of zero (commit 2440d19, 48 min on the
-loaded machine), routed cleanly but missed removal at WC by 4.5 ps at a reset
-pin and hold at BC by 0.6 ps at `seq_all_loop_o[0]`. After global routing
-both had been met (+6.4 and +0.6 ps) on the estimated parasitics, so the
-repair margin was raised to 20 ps, and the second run passed. Detailed
-routing takes most of the time (7 of the 12 minutes of `lor_seq`), and
-`lor_ffe` and the larger units were not started. The `lor_ffe` run of an
-earlier landing passed floorplan (5,843 um2, 52 %, +1.3 ps setup slack at
-WC) under the previous constraints and was not finished.
+first `lor_seq` run on these constraints, with a hold repair margin of zero
+(commit 2440d19, 48 min on the loaded machine), routed cleanly but missed
+removal at WC by 4.5 ps at a reset pin and hold at BC by 0.6 ps at
+`seq_all_loop_o[0]`. After global routing both had been met (+6.4 and
++0.6 ps) on the estimated parasitics, so the repair margin was raised to
+20 ps, and the second run passed.
+
+`lor_align` was laid out with the slide-back return and its return flag. An
+earlier run on its RTL before the slide-back rule, with a hold repair margin
+of zero, met every check too (2,320 cells, hold +7.4 / +9.1 ps, removal
++26.8 / +22.3 ps). Detailed routing takes most of the time (7 of the 12
+minutes of `lor_seq` and 10 of the 19 minutes of `lor_align`), and `lor_ffe`
+and the larger units were not started. The `lor_ffe` run of an earlier
+landing passed floorplan (5,843 um2, 52 %, +1.3 ps setup slack at WC) under
+the previous constraints and was not finished.
 
 `make gates` simulates the netlists of a finished `make pnr` of `LOR_UNIT`
 (`lor_seq` by default) in Icarus, the synthesized `1_2_yosys.v` and the
