@@ -78,34 +78,41 @@ def main():
         elif re.search(r"Warning: .*(unconstrained|no clock|not found|unknown)", line):
             errors.append(line.strip())
 
-    # Endpoint slacks per unit
+    # Reset pins, then the setup endpoints per unit. A flop's reset pins are
+    # among its data pins in OpenSTA, so they are taken out of the setup list.
     per_unit = defaultdict(lambda: [float("inf"), 0, 0, float("inf"), float("inf")])
-    lines = args.endpoints.read_text().splitlines() if args.endpoints.is_file() else []
-    for line in lines:
-        name, _, value = line.rpartition(" ")
-        if not name or value in ("", "INF", "inf"):
-            continue
-        slack = float(value)
-        entry = per_unit[unit_of(name)]
-        entry[0] = min(entry[0], slack)
-        entry[1] += 1
-        entry[2] += slack < 0
-    if not per_unit:
-        errors.append("no timed endpoint")
-    resets = 0
+    reset_pins = set()
     lines = args.resets.read_text().splitlines() if args.resets.is_file() else []
     for line in lines:
         fields = line.split()
         if len(fields) != 3:
             errors.append(f"unparsed reset slack line: {line}")
             continue
+        reset_pins.add(fields[0])
         entry = per_unit[unit_of(fields[0])]
         for column, value in ((3, fields[1]), (4, fields[2])):
             if value not in ("INF", "inf"):
                 entry[column] = min(entry[column], float(value))
-        resets += 1
-    if not resets:
+    if not reset_pins:
         errors.append("no timed reset pin")
+    setup_worst = float("inf")
+    setup_total = 0.0
+    timed = 0
+    lines = args.endpoints.read_text().splitlines() if args.endpoints.is_file() else []
+    for line in lines:
+        name, _, value = line.rpartition(" ")
+        if not name or name in reset_pins or value in ("", "INF", "inf"):
+            continue
+        slack = float(value)
+        entry = per_unit[unit_of(name)]
+        entry[0] = min(entry[0], slack)
+        entry[1] += 1
+        entry[2] += slack < 0
+        setup_worst = min(setup_worst, slack)
+        setup_total += min(slack, 0.0)
+        timed += 1
+    if not timed:
+        errors.append("no timed endpoint")
 
     print(f"{'unit':<14} {'worst slack ps':>15} {'endpoints':>10} {'failing':>8} "
           f"{'recovery ps':>12} {'removal ps':>11}")
@@ -120,11 +127,11 @@ def main():
     for start, end, slack in paths:
         print(f"{slack:>9.1f}  {unit_of(start):<10} {unit_of(end):<10} {start} -> {end}")
     print()
-    if worst and tns:
-        value = float(worst.group(1))
-        print(f"worst setup slack {value:.1f} ps, total negative slack "
-              f"{float(tns.group(1)):.1f} ps: {'met' if value >= 0 else 'missed'}")
-        if value < 0:
+    if timed:
+        print(f"worst setup slack {setup_worst:.1f} ps, total negative slack "
+              f"{setup_total:.1f} ps over {timed} endpoints: "
+              f"{'met' if setup_worst >= 0 else 'missed'}")
+        if setup_worst < 0:
             errors.append("setup timing is not met")
     for check, value in release.items():
         print(f"worst {check} slack {value:.1f} ps: {'met' if value >= 0 else 'missed'}")

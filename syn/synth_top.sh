@@ -72,10 +72,13 @@ close \$resets
 
 puts "== data paths =="
 report_checks -path_delay max -path_group core_clock -group_path_count 20 -format full -fields {fanout} -digits 1
+# A flop's reset pins are among its data pins, so they are left out here
+foreach pin \$reset_pins { set is_reset([get_full_name \$pin]) 1 }
 set worst ""
 set tns 0.0
 set endpoints [open $out/endpoint_slack.txt w]
 foreach pin [concat [all_registers -edge_triggered -data_pins] [all_outputs]] {
+  if {[info exists is_reset([get_full_name \$pin])]} { continue }
   set slack [get_property \$pin slack_max]
   puts \$endpoints "[get_full_name \$pin] \$slack"
   if {![string is double -strict \$slack]} { continue }
