@@ -191,33 +191,53 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,212 um2 (0.1412 mm2) on this landing's final RTL, per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on this landing's final RTL: worst +148.0 ps, from a configuration register of `lor_csr` to `prdata_o` (+130.3 ps on commit 7efb5cc, before the alignment and rounding changes). The previous landing missed by 33.9 ps on the slot counter's fan-out into the echo canceller, which the slot copies removed (`lor_ec` now has +328.2 ps) | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS on the RTL of 971cd54, before this landing's RTL changes: 141,589 um2 (0.1416 mm2), per unit below. The run on the merged RTL has not finished | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on the RTL of 971cd54: worst +127.7 ps, from a configuration register of `lor_csr` to `prdata_o`. The run on the merged RTL has not finished | `make synth` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,068.8 ps and removal +4,868.4 ps on the RTL of 971cd54, with 65,736 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +875.1 ps, removal at least +29.3 ps) | `make synth`, `make pnr` |
+| Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on 239a7e0), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on this landing's final RTL (commit 24d68af, after which only
-tests and documents changed) and took about 70 minutes on the shared machine.
-The flow flattens `lor_align`, whose cells count under the glue of `lor_top`.
-The previous landing's RTL gave 141,758 um2 and -33.9 ps.
+run below was made with the constraints and scripts of da12c3e on the RTL of
+971cd54, that is before the slicer, LMS window, TED, CSR window and symbol
+alignment changes of this landing, and took 145 minutes on the loaded
+machine. Its per-unit setup figures were read from its reports by
+`syn/slack_by_unit.py` as it now is, which leaves the reset pins out of the
+setup endpoints (they counted there in the run's own summary). The run on the
+merged RTL (050a3dc, with `lor_align` at 48e327c, before that unit gained its
+return flag `z_p`) was started and had not finished when this section was
+written, so area and setup slack of the final RTL are not known. The flow
+flattens `lor_align`, whose cells count under the glue of `lor_top`.
 
-| Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
+| Unit | Area (um2) | Sequential (um2) | Worst setup slack (ps) |
 | --- | --- | --- | --- |
 | lor_ec | 41,112 | 7,995 | +328.2 |
-| lor_lms | 36,724 | 8,618 | +363.7 |
-| lor_next | 29,942 | 6,474 | +492.4 |
-| lor_slicer | 10,196 | 2,375 | +377.4 |
-| lor_afe_if | 8,808 | 4,439 | +244.9 |
-| lor_ffe | 6,184 | 1,495 | +527.1 |
-| lor_rxfront | 3,353 | 730 | +485.2 |
-| lor_mon | 2,084 | 560 | +411.5 |
-| lor_csr | 1,113 | 589 | +803.5 |
-| lor_ted | 1,029 | 256 | +414.4 |
-| lor_seq | 373 | 52 | +399.9 |
-| lor_align and glue of lor_top | 296 | 75 | +380.2 (lor_align), +148.0 (top-level ports) |
-| Total | 141,212 (0.1412 mm2) | 33,658 | +148.0 |
+| lor_lms | 37,075 | 8,621 | +280.1 |
+| lor_next | 29,691 | 6,474 | +477.6 |
+| lor_slicer | 10,605 | 2,472 | +272.0 |
+| lor_afe_if | 8,808 | 4,439 | +258.6 |
+| lor_ffe | 6,093 | 1,495 | +501.3 |
+| lor_rxfront | 3,333 | 730 | +533.7 |
+| lor_mon | 2,091 | 560 | +421.2 |
+| lor_csr | 1,122 | 589 | +683.7 |
+| lor_ted | 1,000 | 256 | +453.8 |
+| lor_seq | 364 | 52 | +314.4 |
+| lor_align and glue of lor_top | 296 | 75 | +365.8 (lor_align), +127.7 (top-level ports) |
+| Total | 141,589 (0.1416 mm2) | 33,758 | +127.7 |
+
+Recovery and removal are timed at every reset pin. Before placement each
+synchronizer drives its reset pins through one net with no buffer, and the
+datapath synchronizer's net is a single `INVx1` with 65,736 pins, for which
+OpenSTA extrapolates 297 ns. The worst recovery slack is therefore
+-397,068.8 ps on the datapath reset and -8,043.5 ps on the 1,495 pins of
+the `lor_csr` reset, and the worst removal slack is +4,868.4 ps. This is a
+miss. It shows only that the nets must be buffered, and the buffered figure
+needs a placed `lor_top`, which has not been made. The laid-out units take
+their `rst_ni` with a 500 ps input delay, which gives the top-level reset
+tree 30 % of the period, and meet recovery with +1,057.4 ps (`lor_seq`) and
++875.1 ps (`lor_align`) at WC.
 
 Before the slot copies the worst paths ran from the slot counter of
 `lor_afe_if` (`slot_q[0]`) into the last carry-save level of the echo
