@@ -191,33 +191,53 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,212 um2 (0.1412 mm2) on this landing's final RTL, per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on this landing's final RTL: worst +148.0 ps, from a configuration register of `lor_csr` to `prdata_o` (+130.3 ps on commit 7efb5cc, before the alignment and rounding changes). The previous landing missed by 33.9 ps on the slot counter's fan-out into the echo canceller, which the slot copies removed (`lor_ec` now has +328.2 ps) | `make synth` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS on the RTL of 971cd54, before this landing's RTL changes: 141,589 um2 (0.1416 mm2), per unit below. The run on the merged RTL has not finished | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on the RTL of 971cd54: worst +127.7 ps, from a configuration register of `lor_csr` to `prdata_o`. The run on the merged RTL has not finished | `make synth` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,068.8 ps and removal +4,868.4 ps on the RTL of 971cd54, with 65,736 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +875.1 ps, removal at least +29.3 ps) | `make synth`, `make pnr` |
+| Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on 239a7e0), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below is on this landing's final RTL (commit 24d68af, after which only
-tests and documents changed) and took about 70 minutes on the shared machine.
-The flow flattens `lor_align`, whose cells count under the glue of `lor_top`.
-The previous landing's RTL gave 141,758 um2 and -33.9 ps.
+run below was made with the constraints and scripts of da12c3e on the RTL of
+971cd54, that is before the slicer, LMS window, TED, CSR window and symbol
+alignment changes of this landing, and took 145 minutes on the loaded
+machine. Its per-unit setup figures were read from its reports by
+`syn/slack_by_unit.py` as it now is, which leaves the reset pins out of the
+setup endpoints (they counted there in the run's own summary). The run on the
+merged RTL (050a3dc, with `lor_align` at 48e327c, before that unit gained its
+return flag `z_p`) was started and had not finished when this section was
+written, so area and setup slack of the final RTL are not known. The flow
+flattens `lor_align`, whose cells count under the glue of `lor_top`.
 
-| Unit | Area (um2) | Sequential (um2) | Worst slack (ps) |
+| Unit | Area (um2) | Sequential (um2) | Worst setup slack (ps) |
 | --- | --- | --- | --- |
 | lor_ec | 41,112 | 7,995 | +328.2 |
-| lor_lms | 36,724 | 8,618 | +363.7 |
-| lor_next | 29,942 | 6,474 | +492.4 |
-| lor_slicer | 10,196 | 2,375 | +377.4 |
-| lor_afe_if | 8,808 | 4,439 | +244.9 |
-| lor_ffe | 6,184 | 1,495 | +527.1 |
-| lor_rxfront | 3,353 | 730 | +485.2 |
-| lor_mon | 2,084 | 560 | +411.5 |
-| lor_csr | 1,113 | 589 | +803.5 |
-| lor_ted | 1,029 | 256 | +414.4 |
-| lor_seq | 373 | 52 | +399.9 |
-| lor_align and glue of lor_top | 296 | 75 | +380.2 (lor_align), +148.0 (top-level ports) |
-| Total | 141,212 (0.1412 mm2) | 33,658 | +148.0 |
+| lor_lms | 37,075 | 8,621 | +280.1 |
+| lor_next | 29,691 | 6,474 | +477.6 |
+| lor_slicer | 10,605 | 2,472 | +272.0 |
+| lor_afe_if | 8,808 | 4,439 | +258.6 |
+| lor_ffe | 6,093 | 1,495 | +501.3 |
+| lor_rxfront | 3,333 | 730 | +533.7 |
+| lor_mon | 2,091 | 560 | +421.2 |
+| lor_csr | 1,122 | 589 | +683.7 |
+| lor_ted | 1,000 | 256 | +453.8 |
+| lor_seq | 364 | 52 | +314.4 |
+| lor_align and glue of lor_top | 296 | 75 | +365.8 (lor_align), +127.7 (top-level ports) |
+| Total | 141,589 (0.1416 mm2) | 33,758 | +127.7 |
+
+Recovery and removal are timed at every reset pin. Before placement each
+synchronizer drives its reset pins through one net with no buffer, and the
+datapath synchronizer's net is a single `INVx1` with 65,736 pins, for which
+OpenSTA extrapolates 297 ns. The worst recovery slack is therefore
+-397,068.8 ps on the datapath reset and -8,043.5 ps on the 1,495 pins of
+the `lor_csr` reset, and the worst removal slack is +4,868.4 ps. This is a
+miss. It shows only that the nets must be buffered, and the buffered figure
+needs a placed `lor_top`, which has not been made. The laid-out units take
+their `rst_ni` with a 500 ps input delay, which gives the top-level reset
+tree 30 % of the period, and meet recovery with +1,057.4 ps (`lor_seq`) and
++875.1 ps (`lor_align`) at WC.
 
 Before the slot copies the worst paths ran from the slot counter of
 `lor_afe_if` (`slot_q[0]`) into the last carry-save level of the echo
@@ -231,25 +251,42 @@ the whole design is now the APB read data.
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 from `syn/pnr.mk`, with the
-constraints of `syn/constraint.sdc`: a 1.667 ns clock, and every input and
-output other than clock and reset timed against it with a maximum delay of
-30 % of the period and a minimum delay of 20 ps. `LOR_SIZE` picks the reduced
-(default) or full size, and `LOR_UNIT` lays out one unit instead of `lor_top`
-(for example `LOR_UNIT=lor_align LOR_SIZE=full make pnr`). Each unit and size
-has its own folder under `$(BUILD)/pnr` (`lor_align_full` in the example).
-After synthesis `syn/pnr.sh` reads the cell count and stops above
-`LOR_PNR_MAX_CELLS` (60,000 by default), because about 60,000 ASAP7 cells
-take 18 GB in placement and routing and the machine has 24 GB. A small unit
-has more port bits than the die edge at 50 % utilization can hold, so the
-script lowers the core utilization until each port bit has 0.12 um of edge
-(`lor_align` with 923 port bits is placed at 34 %). After the last stage
-`syn/pnr_corners.tcl` times the routed design on its extracted parasitics at
-both corners and counts the signal nets that have two or more pins and no
-routed wire. `syn/pnr_report.py` prints area, utilization, setup and hold
-slack at WC and BC, power at both corners, the unrouted nets and the DRC
-count, which must agree with the router's last count. It fails when any of
-them is missing from the reports, and `make pnr` fails on a negative slack,
-an unrouted net or a DRC violation.
+constraints of `syn/constraint.sdc`. The clock is 1.667 ns, and every input
+and output other than the clock is timed against it with a maximum delay of
+30 % of the period. Inputs have a minimum delay of 20 ps, the sender's
+fastest clock to output. A unit's `rst_ni` is one of those inputs, because it
+is launched by the datapath reset synchronizer on `clk` and released to the
+cycle, so recovery and removal are timed at every reset pin of the unit.
+Outputs have a minimum delay of -66.5 ps, so an output must not change
+earlier than 66.5 ps after the clock edge. That is the hold of `DFFASRHQNx1`
+in the RVT Liberty files (26.5 ps at SS and 17.2 ps at FF for a 20 ps data
+edge against a 40 ps clock edge, the larger taken at both corners) plus
+40 ps of skew between the clock pins of two units. The top-level clock tree
+is not built, so we allow between two and three times the skew that clock
+tree synthesis leaves inside `lor_seq` and `lor_align` (15.8 and 13.7 ps
+after routing). Only the top-level `rst_n` has a false path, because it
+reaches nothing but the clears of the two synchronizers, whose second stage
+resolves a release anywhere in the cycle. Hold repair aims 20 ps above zero
+(`HOLD_SLACK_MARGIN` in `syn/pnr.mk`).
+
+`LOR_SIZE` picks the reduced (default) or full size, and `LOR_UNIT` lays out
+one unit instead of `lor_top` (for example `LOR_UNIT=lor_align LOR_SIZE=full
+make pnr`). Each unit and size has its own folder under `$(BUILD)/pnr`
+(`lor_align_full` in the example). After synthesis `syn/pnr.sh` reads the
+cell count and stops above `LOR_PNR_MAX_CELLS` (60,000 by default), because
+about 60,000 ASAP7 cells take 18 GB in placement and routing and the machine
+has 24 GB. A small unit has more port bits than the die edge at 50 %
+utilization can hold, so the script lowers the core utilization until each
+port bit has 0.12 um of edge (`lor_align` with 1,056 port bits is placed at
+39 %). After the last stage `syn/pnr_corners.tcl` times the routed design on
+its extracted parasitics at both corners, takes the worst path of every path
+group and sorts it by its check, and counts the signal nets that have two or
+more pins and no routed wire. `syn/pnr_report.py` prints area, utilization,
+setup, hold, recovery and removal slack at WC and BC, power at both corners,
+the unrouted nets and the DRC count, which must agree with the router's last
+count. It fails when any of them is missing from the reports, and `make pnr`
+fails on a negative slack of any of the four checks, an unrouted net or a
+DRC violation.
 
 Neither size of `lor_top` fits. `lor_ffe` maps to 41,048 cells in 5,620 um2,
 about 0.137 um2 per cell, so the 0.16 mm2 of the full block is about 1.2
@@ -258,15 +295,30 @@ engine, which leaves roughly 0.06 mm2 or 430,000 cells. Both are estimates.
 The layout is therefore made unit by unit. Two units have been laid out to
 the end, every net routed with no DRC violation and no negative slack:
 
-| Unit | Size | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Power WC / BC (mW) | Wall time |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lor_seq | reduced (the same RTL as full) | 3,267 | 950 | 424.0 | 57 % | +339.7 / +541.4 | +3.0 / +7.9 | 0.46 / 0.73 | 75 min |
-| lor_align | full | 1,885 | 923 | 255.0 | 39 % | +437.1 / +581.2 | +4.5 / +7.9 | 0.26 / 0.41 | 52 min |
+| Unit | Size | Commit | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Power WC / BC (mW) | Wall time |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lor_seq | reduced (the same RTL as full) | 8046aa1 | 3,159 | 967 | 441.0 | 60 % | +65.8 / +386.5 | +33.6 / +17.8 | +1,057.4 / +1,112.3 | +42.5 / +29.3 | 0.55 / 0.88 | 12 min |
+| lor_align | full | 239a7e0 | 2,799 | 1,056 | 410.0 | 47 % | +384.3 / +537.2 | +43.9 / +21.9 | +875.1 / +1,026.8 | +56.2 / +36.2 | 0.51 / 0.82 | 19 min |
 
-Detailed routing takes most of the time (58 of the 75 minutes of `lor_seq`
-and 34 of the 52 minutes of `lor_align` on the shared machine), so `lor_ffe` and the larger units were not started.
-The `lor_ffe` run of the previous landing passed floorplan (5,843 um2, 52 %,
-+1.3 ps setup slack at WC) and was not finished.
+The worst setup and hold paths of `lor_seq` are its feed-throughs from
+`cfg_i` to the outputs (`seq_all_loop_o`, `seq_lms_group_o`), which carry the
+input's 20 ps and must still meet the receiver's 66.5 ps, so hold repair
+places delay cells on them, which leaves +65.8 ps of setup slack at WC. The
+first `lor_seq` run on these constraints, with a hold repair margin of zero
+(commit 2440d19, 48 min on the loaded machine), routed cleanly but missed
+removal at WC by 4.5 ps at a reset pin and hold at BC by 0.6 ps at
+`seq_all_loop_o[0]`. After global routing both had been met (+6.4 and
++0.6 ps) on the estimated parasitics, so the repair margin was raised to
+20 ps, and the second run passed.
+
+`lor_align` was laid out with the slide-back return and its return flag. An
+earlier run on its RTL before the slide-back rule, with a hold repair margin
+of zero, met every check too (2,320 cells, hold +7.4 / +9.1 ps, removal
++26.8 / +22.3 ps). Detailed routing takes most of the time (7 of the 12
+minutes of `lor_seq` and 10 of the 19 minutes of `lor_align`), and `lor_ffe`
+and the larger units were not started. The `lor_ffe` run of an earlier
+landing passed floorplan (5,843 um2, 52 %, +1.3 ps setup slack at WC) under
+the previous constraints and was not finished.
 
 `make gates` simulates the netlists of a finished `make pnr` of `LOR_UNIT`
 (`lor_seq` by default) in Icarus, the synthesized `1_2_yosys.v` and the
@@ -276,10 +328,14 @@ releases reset before the first clock edge and checks that every control
 output is known in reset and for 24 cycles after it, and it fails if no
 output was unknown before reset. The second is the unit's own bench test
 (`start_up_walk` for `lor_seq`, 400 windows checked against the sequencer
-model). Both netlists of `lor_seq` pass both tests. Note that the reset check
-sees the outputs only. When the reset was removed from one of seven sampled
-flops of `lor_seq` in a copy of the netlist, the check caught the flop of the
-restart counter and missed six whose X never reaches an output.
+model). Both netlists of the `lor_seq` run in the table pass both tests. Note
+that the reset check sees the outputs only. When the reset was removed from
+one of seven sampled flops of `lor_seq` in a copy of the netlist, the check
+caught the flop of the restart counter and missed six whose X never reaches
+an output.
+
+No ECO script or metal-change patch exists in the tree or its history, and
+every layout above comes from the flow alone.
 
 ## Known issues
 
