@@ -268,25 +268,17 @@ class WindowReferencePair(WindowTest):
             check(kept == 0, f"precursor of pair 1 reads 0x{kept:08X} after a refused write "
                   f"of 0x{refused_value:08X}, expected 0")
 
-            # Pair 0 stops being the reference pair, so its precursor takes the write
-            window = self.next_window(phase)
-            record = await self.ctrl_then_write(1, 0, values[0], window, slot)
-            check(not record.slverr, f"write to the precursor of pair 0 after REF_PAIR 1 in "
-                  f"window {window} slot {slot} answered PSLVERR")
-            read = await self.read_precursor(0)
-            check(read == word_of(values[0], 22), f"precursor of pair 0 reads 0x{read:08X} "
-                  f"after writing 0x{values[0]:08X}")
-            await self.clear_precursor(0)
-
-            # And back: pair 1 stops being the reference pair
-            window = self.next_window(phase)
-            record = await self.ctrl_then_write(0, 1, values[1], window, slot)
-            check(not record.slverr, f"write to the precursor of pair 1 after REF_PAIR 0 in "
-                  f"window {window} slot {slot} answered PSLVERR")
-            read = await self.read_precursor(1)
-            check(read == word_of(values[1], 22), f"precursor of pair 1 reads 0x{read:08X} "
-                  f"after writing 0x{values[1]:08X}")
-            await self.clear_precursor(1)
+            # Pair 0 stops being the reference pair, so its precursor takes the write,
+            # and then pair 1 does
+            for ref_pair, pair in ((1, 0), (0, 1)):
+                window = self.next_window(phase)
+                record = await self.ctrl_then_write(ref_pair, pair, values[pair], window, slot)
+                check(not record.slverr, f"write to the precursor of pair {pair} after REF_PAIR "
+                      f"{ref_pair} in window {window} slot {slot} answered PSLVERR")
+                read = await self.read_precursor(pair)
+                check(read == word_of(values[pair], 22), f"precursor of pair {pair} reads "
+                      f"0x{read:08X} after writing 0x{values[pair]:08X}")
+                await self.clear_precursor(pair)
             cases.append((window % ROUND_PHASES, slot))
         check(len(set(cases)) == ROUND_PHASES * SLOTS, f"CTRL writes in round phase and slot {cases}")
         self.results["round phases and slots of the CTRL writes"] = len(set(cases))
