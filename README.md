@@ -265,8 +265,9 @@ edge against a 40 ps clock edge, the larger taken at both corners) plus
 is not built, so we allow between two and three times the skew that clock
 tree synthesis leaves inside `lor_seq` and `lor_align` (15.8 and 13.7 ps
 after routing). Only the top-level `rst_n` has a false path, because it
-reaches nothing but the clears of the two synchronizers, whose second stage
-resolves a release anywhere in the cycle. Hold repair aims 20 ps above zero
+reaches nothing but the clears of the two synchronizers (`syn/synth_top.sh`
+stops otherwise), whose second stage resolves a release anywhere in the
+cycle. Hold repair aims 20 ps above zero
 (`HOLD_SLACK_MARGIN` in `syn/pnr.mk`).
 
 `LOR_SIZE` picks the reduced (default) or full size, and `LOR_UNIT` lays out
