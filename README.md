@@ -130,8 +130,8 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 | `make formal` | SymbiYosys proofs, every task (prove and cover) in its own process. `FORMAL_JOBS=n` runs at most n at once |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test (`mutants-unit` and `mutants-top` are subsets) |
 | `make coverage` | Line and branch coverage of `rtl/` from the unit benches and reduced top-level tests |
-| `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, area per unit and OpenSTA setup slack at the slow corner |
-| `make pnr` | Layout of the reduced size with the OpenROAD flow on ASAP7 (`LOR_SIZE=full` for the whole block, `LOR_UNIT` for one unit), then area, utilization, setup and hold slack at both corners, power, unrouted nets and the DRC count |
+| `make synth` | Full-size synthesis with the OpenROAD flow on ASAP7, area per unit and OpenSTA setup, recovery and removal slack at the slow corner. It fails on a negative recovery slack, which it has before placement (known issues) |
+| `make pnr` | Layout of the reduced size with the OpenROAD flow on ASAP7 (`LOR_SIZE=full` for the whole block, `LOR_UNIT` for one unit), then area, utilization, setup, hold, recovery and removal slack at both corners, power, unrouted nets and the DRC count |
 | `make gates` | The synthesized and routed netlists of a laid-out unit in Icarus from X: every control output known after reset, and one bench test |
 
 ## CI wall time
