@@ -137,20 +137,24 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's final code (d38a995, before this README edit) from a fresh
-clone with an empty HOME and `CI=true`, while a `make synth` ran on the same
-machine, so the times are upper bounds. Every step passed in 819 s
-(13.7 min). The previous landing's run took 814 s in the same conditions.
+this landing's code (575704a, after which only the README and one test's
+layout changed) from a fresh clone with an empty HOME and `CI=true`, while a
+full-size `make synth` ran on the same machine and, for its first seven
+minutes, a second `.ci/run` that was then stopped, so the times are upper
+bounds. Every step passed in 1,797 s (30.0 min), against 819 s for the
+previous landing's run with only a `make synth` beside it. The new top-level
+tests add about 13 minutes of processor time to the test step, most of it the
+two `test_align_slide` cases.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
-| install | 2 s | pinned packages present |
-| lint and elaboration | 168 s | clean |
-| first build of the reduced `lor_top` | 168 s | self-check passed |
-| formal | 168 s | seven proof and cover tasks passed |
-| mutants | 355 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 734 s | 456 passed, 5 expected failures |
-| unit benches and top-level groups | 819 s | every group passed, the slowest in 638 s with `test_align_short` an expected failure |
+| install | 5 s | pinned packages present |
+| lint and elaboration | 473 s | clean |
+| first build of the reduced `lor_top` | 473 s | self-check passed |
+| formal | 473 s | seven proof and cover tasks passed |
+| mutants | 871 s | 28 of 30 killed, the two waived rows survived |
+| model tests | 1,679 s | 467 passed, 5 expected failures |
+| unit benches and top-level groups | 1,797 s | every group passed, the slowest in 1,296 s with one expected failure |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
