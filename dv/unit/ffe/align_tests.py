@@ -438,6 +438,16 @@ async def random_training(dut):
         assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
 
 
+async def reset_case(dut):
+    """Reset across clock edges between cases, so the checkers see the cleared state."""
+    await FallingEdge(dut.clk)
+    dut.tb_run_i.value = 0
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
 # Pair 2 in the FFE state with MINUS 6 (level 1536), PLUS 20 (level 5120) and
 # DWELL 2. The old rule moved every case with a precursor of -2000.
 TAP_CASES = [
@@ -458,13 +468,7 @@ async def postcursor_cases(dut):
     pair = 2
     ctrl = {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0}
     for pre, post, expected in TAP_CASES:
-        # Reset across clock edges, so the checkers see the cleared state
-        await FallingEdge(dut.clk)
-        dut.tb_run_i.value = 0
-        dut.rst_n.value = 0
-        await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await reset_case(dut)
         model = AlignModel()
         events = []
         w = {"ctrl": ctrl, "state": STATE_FFE, "restart": 0, "role_master": 1, "acquired": 1,
@@ -506,12 +510,7 @@ async def return_cases(dut):
     pair = 1
     ctrl = {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0}
     for tap, state, align, follow, done in RETURN_CASES:
-        await FallingEdge(dut.clk)
-        dut.tb_run_i.value = 0
-        dut.rst_n.value = 0
-        await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await reset_case(dut)
         model = AlignModel()
         events = []
         trace = []
