@@ -51,7 +51,8 @@ Ports
    * - ``afe_role_master_o``
      - out
      - 1
-     - Role, from ``CTRL.ROLE_MASTER``
+     - Role, from the configuration copy of ``CTRL.ROLE_MASTER``, so it
+       changes in the window in which the write takes effect
    * - ``pcs_tx_i``
      - in
      - 4 x 10
@@ -195,8 +196,8 @@ Byte addresses, 32-bit registers, with ``PADDR[1:0]`` ignored. Writes honour
 ``PSTRB``. Reserved bits read as 0. A write to a read-only register completes
 without error and has no effect. An access to an unmapped address completes
 with ``PSLVERR`` and has no effect. ``PRDATA`` is 0 except in the access
-cycle of a read. ``PSLVERR`` changes only in setup and access cycles and keeps
-its value while ``PSEL`` is low.
+cycle of a read. ``PSLVERR`` is high only in the last cycle of a transfer
+that ends with an error, and low in every other cycle.
 
 .. list-table::
    :header-rows: 1

@@ -220,7 +220,8 @@ sampling phase is set by the timing loop alone on that pair. On the other three
 pairs tap 3 adapts, so their FFEs can absorb a fractional skew between pairs.
 With four precursor taps a pair that is sampled half a symbol late still
 reaches the target, which two would not allow. Fixed and pinned taps are never
-changed by the LMS engine.
+changed by the LMS engine. The register of tap 3 of the reference pair is held
+at 0, so a pair that stops being the reference pair adapts its tap 3 from 0.
 
 The RTL takes ``M`` from ``FfeMainTap`` in ``lor_pkg`` and the precursor from
 ``FfeMainTap - 1``, so ``M`` can be moved (from 1 to 15) by that one constant.
@@ -417,8 +418,10 @@ the rule: the engine's updated value, or the register read in window ``T``
 when the engine does not update the tap (``Q_p`` low, group off). The shifts
 are arithmetic (they floor), and the result saturates to the register's
 range. The write lands at the usual edge, so the lanes read it from window
-``T + 2``. A coefficient window write that owns the slot wins, and ``r_p``
-still steps. The restart clear round wins as well. A start-up restart clears
+``T + 2``. A follow write-back read in window ``T_d + 2`` of a move by -1 of
+the same pair is dropped, so the move's registers stand. A coefficient window
+write that owns the slot wins, and ``r_p`` still steps. The restart clear
+round wins as well. A start-up restart clears
 ``h_p`` at the edge that ends the restart window ``W``, like ``a_p``, so no
 scaling falls into the clear round. ``r_p`` is only read while ``h_p > 0``.
 
@@ -728,8 +731,9 @@ The request carries the word index ``PADDR[14:2]``, so 0x8000 is index 0.
 
 The DFE block is addressed by logical lane, because the exported taps go to the
 link partner per lane. Lane ``i`` reaches the taps of physical pair
-``PAIR_MAP.LANE_i`` as held in the request cycle. Polarity does not change a
-DFE tap. Every other address in the window is unmapped.
+``PAIR_MAP.LANE_i``, with ``PAIR_MAP`` taken as Handshake below gives.
+Polarity does not change a DFE tap. Every other address in the window is
+unmapped.
 
 A word is the full register, stated width plus 8 guard bits, sign-extended to
 32 bits. A write stores the low ``w + 8`` bits of ``PWDATA`` for a block of
@@ -773,8 +777,10 @@ Handshake
 ``lor_csr`` holds ``pready_o`` low until ``done`` and completes the transfer
 in that cycle. A request is taken in cycle ``A``, the first cycle with ``req``
 high after reset or after the cycle of the previous ``done``. Index, data,
-direction, ``CTRL.REF_PAIR`` and ``PAIR_MAP`` are taken in cycle ``A``, and
-the engine decodes the request in the two cycles that follow.
+direction and ``CTRL.REF_PAIR`` are taken from the request and the registers
+in cycle ``A``, and ``PAIR_MAP`` from the configuration copy held in the
+window of cycle ``A``. The engine decodes the request in the two cycles that
+follow.
 
 The tap's slot comes up in cycle ``M``, the first cycle from ``A + 3`` on that
 lies in a window and whose round cycle (``3 (T mod 4) + slot``) is the tap's
@@ -910,8 +916,8 @@ is about 1.3 times the cursor (the phase sits 0.67 UI before the pulse peak),
 so after the first error the sign of ``x`` no longer follows the partner, the
 detector sees only its ``TARGET`` term and the loop walks away from the frozen
 precoder.
-The loop runs while enabled (the sequencer state has reached
-``LOOP_START.TED``), released (below) and ``Q_r[T]`` is set, and in the
+The loop runs while enabled (the state is from ``LOOP_START.TED`` to data, as
+for the groups), released (below) and ``Q_r[T]`` is set, and in the
 slave role also in an acquisition window with ``Q_r[T]`` set (see
 :ref:`slave-loop`):
 
@@ -1140,6 +1146,9 @@ Digital gain
   16-bit gain that ``GAIN_p`` reads and the canceller step normalization
   uses. ``G`` is loaded with ``GAIN_INIT * 256`` at every window
   edge, the one before window 0 included, at which the sequencer is idle.
+  At the edge before window 0 the gain takes ``GAIN_INIT`` from the
+  configuration copy held before that edge (its reset value after ``rst_n``,
+  the copy loaded last before a soft reset).
   The step rounds half away from zero because a floor would raise the gain
   by half an accumulator LSB per qualified window on average.
 
@@ -1385,6 +1394,11 @@ is set at the edge that ends that cycle.
      - LINE_BLOCK
      - ``b[T-1]`` is set and ``b[T-2]`` is not (see Range of the line offset)
 
+``COUNT_p`` counts a clip or an impulse from the window of its interrupt
+pulse, ``RESTARTS.STARTUP`` counts a start-up restart from the restart window
+and ``RESTARTS.RETRAIN`` counts a retrain from the window after the firing
+window.
+
 Export and data switch
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1398,7 +1412,9 @@ Physical pair ``p`` slices in data mode from index
 ``n_p = T_a + 32 - 12 - d_p + a_p`` on, with ``d_p`` the clamped ``SKEW``
 and ``a_p`` the alignment held in window ``T_a``, and the errors of indices
 ``n_p`` to ``n_p + 23`` are not qualified. The alignment is final by then,
-since export follows the DFE phase. In the master role the pulse must not be
+since export follows the DFE phase. A retrain keeps this window, and the first
+export window after the announcement ends it, so an index sliced after that
+window is qualified as usual. In the master role the pulse must not be
 sampled in the first 32 windows of the export state, because a realignment
 taken before export can still move the symbol that ``T_a + 32`` names, and
 the follower takes no crossing from export until the switch is done (see
@@ -1521,7 +1537,9 @@ window). Before the first read, and whenever ``D_p`` of a pair changes, each
 pair realigns to its newest ``D_p + 1`` entries, so a change takes effect at
 once and symbols may repeat or be skipped at that point. For example a pair
 with ``SKEW`` 3 that moves by -1 goes from depth 4 to 5, and its next read
-repeats the symbol it read last.
+repeats the symbol it read last. A pair that holds fewer than ``D_p + 1``
+entries when its depth changes puts the output side back to aligning, as
+before the first read.
 
 .. _master-role:
 
@@ -1542,7 +1560,7 @@ Output follower
 The follower holds a 14-bit position ``o`` (bits 13 to 10 whole symbols,
 bits 9 to 0 the code). With ``u = phi[27:14]`` and
 ``d = (u - o) mod 2^14`` read as a signed 14-bit number, in every window ``T``
-in which the loop is enabled (the state has reached ``LOOP_START.TED``):
+in which the loop is enabled (as in the Timing loop section):
 
 * a step is allowed when the hold counter is 0 and, once
   ``STATUS.PHASE_ACQUIRED`` is held, at least ``max(TED_CTRL.SLEW, 1)``
