@@ -620,8 +620,8 @@ read returns 0, in these cases:
 * ``STATUS.DP_READY`` is low in the setup cycle, answered with no wait,
 * a write has ``PSTRB`` other than 0xF, answered with no wait,
 * a write to the fixed FFE main tap of any pair or to the pinned precursor of
-  the reference pair (``CTRL.REF_PAIR``), which have no adapted register,
-  answered in the third access cycle,
+  the reference pair (``CTRL.REF_PAIR``), which are never adapted, answered
+  in the third access cycle,
 * ``STATUS.DP_READY`` falls before ``lor_lms`` answers, in which case the
   transfer completes in the first cycle with ``DP_READY`` low.
 
