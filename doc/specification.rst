@@ -1413,8 +1413,8 @@ Physical pair ``p`` slices in data mode from index
 and ``a_p`` the alignment held in window ``T_a``, and the errors of indices
 ``n_p`` to ``n_p + 23`` are not qualified. The alignment is final by then,
 since export follows the DFE phase. A retrain keeps this window, and the first
-export window after the announcement ends it, so an index sliced after that
-window is qualified as usual. In the master role the pulse must not be
+export window after the announcement is its last, so an index sliced after
+that window is qualified as usual. In the master role the pulse must not be
 sampled in the first 32 windows of the export state, because a realignment
 taken before export can still move the symbol that ``T_a + 32`` names, and
 the follower takes no crossing from export until the switch is done (see
