@@ -186,8 +186,9 @@ Register writes and the datapath
 The datapath uses a copy of the configuration registers that is loaded at
 every window edge. A write that completes at the edge ending slot 0 or 1 of
 window ``T`` takes effect in window ``T + 1``, and one that completes at the
-edge ending slot 2 (the strobe cycle) takes effect in window ``T + 2``. Status
-registers show the value held in the window of the read.
+edge ending slot 2 (the strobe cycle) takes effect in window ``T + 2``.
+While ``STATUS.DP_READY`` is low the copy also follows the registers in
+every cycle. Status registers show the value held in the window of the read.
 
 Register map
 ------------

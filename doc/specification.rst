@@ -1147,8 +1147,11 @@ Digital gain
   uses. ``G`` is loaded with ``GAIN_INIT * 256`` at every window
   edge, the one before window 0 included, at which the sequencer is idle.
   At the edge before window 0 the gain takes ``GAIN_INIT`` from the
-  configuration copy held before that edge (its reset value after ``rst_n``,
-  the copy loaded last before a soft reset).
+  configuration copy held before that edge. The copy follows the registers
+  while ``STATUS.DP_READY`` is low, so after a soft reset the gain starts
+  from the ``GAIN_INIT`` of a write that completes up to two cycles after
+  the write that clears ``CTRL.SOFT_RESET``, and after ``rst_n`` from the
+  reset value, since no write can complete that early.
   The step rounds half away from zero because a floor would raise the gain
   by half an accumulator LSB per qualified window on average.
 
