@@ -71,9 +71,9 @@ def documented_error(addr, write, strobe, ref_pair, dp_ready, plain):
     addr &= 0xFFFC
     if addr < COEF_BASE:
         return None if addr in plain else "unmapped register"
-    tap = window_tap(addr)
     if not dp_ready:
         return "datapath not ready"
+    tap = window_tap(addr)
     if tap is None:
         return "outside the window blocks"
     if write and strobe != 0xF:
@@ -384,6 +384,11 @@ class PslverrTiming(LorTest):
         await env.start_bench()
         await env.pins.until_window(4)
 
+        # Every hole of the register map, and the last word below the window
+        holes = [addr for addr in self.unmapped if addr <= max(self.plain) + 4] + [COEF_BASE - 4]
+        await env.transfers([ApbItem(write=write, addr=addr, data=self.rng.getrandbits(32))
+                             for addr in holes for write in (False, True)])
+
         # Idle traffic
         await self.traffic(60)
 
@@ -392,9 +397,10 @@ class PslverrTiming(LorTest):
         await self.traffic(30)
 
         # Window accesses in the first two cycles after rst_n rises
+        first = []
         for offset, write in ((0, False), (1, True)):
-            await env.hard_reset(6, [ApbItem(write=write, addr=self.valid_tap(),
-                                             data=self.tap_value())], apb_offset=offset)
+            first += await env.hard_reset(6, [ApbItem(write=write, addr=self.valid_tap(),
+                                                      data=self.tap_value())], apb_offset=offset)
             await env.pins.until_window(4)
             await self.traffic(15)
 
@@ -418,6 +424,8 @@ class PslverrTiming(LorTest):
         pinned_pairs = {t.addr for t in errored if t.reason == "pinned precursor"}
         check(len(pinned_pairs) == 4, f"pinned precursor refused on {len(pinned_pairs)} pairs")
         self.results["transfers"] = len(monitor.transfers)
+        self.results["wait states of the window accesses after rst_n rises"] = [
+            record.wait_states for record in first]
         self.results["errors by reason"] = reasons
         self.results["cycles checked"] = monitor.checked_cycles
         self.results["back to back, after a gap, waited without error"] = (
