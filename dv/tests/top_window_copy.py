@@ -1,0 +1,229 @@
+"""Timing loop held through quiet and refresh, in the master and the slave role."""
+
+import cocotb
+from lortb import LorTest, RandomSource, regmap, run_uvm_test
+from top_common import STATE_NAMES, check, program, wait_state
+from top_master import (DATA_SETTLE, FORWARD, HELD_LOOP_GAIN, HeldTest, MasterTest,
+                        STATUS_PHASE_ACQUIRED)
+
+DATA, QUIET, REFRESH = 7, 8, 9
+CODES = 1024
+HALF_SYMBOL_CODES = 512
+STATUS_STATE = 0xF
+STATUS_DATA_MODE = 1 << 6
+PHASE_CODE = CODES - 1
+PHASE_LINE_OFFSET = 7 << 16
+PHASE_GEAR = 0xF << 24
+QUIET_WINDOWS = 30
+REFRESH_WINDOWS = 20
+# Windows traced on either side of the low-power round
+BEFORE = 12
+AFTER = 40
+
+
+def enabled(state, loop_start):
+    """The timing loop is enabled from LOOP_START.TED to data, as a group is."""
+    return loop_start <= state <= DATA
+
+
+class LoopTrace:
+    """Port phase code, state and the MSE of pair 0 as held in every compared window."""
+
+    def __init__(self, env):
+        self.env = env
+        self.states = {}
+        self.mse = {}
+        self.codes = {}
+        env.scoreboard.window_hooks.append(self.hook)
+
+    def hook(self, run, window, out):
+        self.states[window] = out.seq_state
+        self.mse[window] = run.status_history[window][regmap.addr_of("MSE_0")]
+        # The AFE monitor has just taken the code that the design drove in this window
+        self.codes[window] = run.codes[window][1]
+
+    def code(self, window):
+        return self.codes[window]
+
+
+class LowPowerRound:
+    """A quiet of QUIET_WINDOWS words and its refresh, with STATUS read in every window
+    and PHASE in every other window from BEFORE windows ahead of it to AFTER windows
+    into data."""
+
+    async def low_power_round(self, env, trace):
+        start = env.run.model.window + BEFORE + 4
+        env.run.lpi_spans = [(start, start + QUIET_WINDOWS)]
+        await env.pins.until_window(start - BEFORE, slot=1)
+        status, phase = {}, {}
+        back = None
+        while back is None or env.run.model.window <= back + AFTER:
+            window, slot = env.pins.timebase.window, env.pins.timebase.slot
+            # The next access cycle follows the setup phase, two cycles on
+            following = window if slot == 0 else window + 1
+            name = "PHASE" if following in status else "STATUS"
+            record = await env.read(name)
+            (phase if name == "PHASE" else status).setdefault(record.window, record.data)
+            if back is None:
+                back = self.data_again(trace, start)
+            check(env.run.model.window < start + QUIET_WINDOWS + REFRESH_WINDOWS + 200,
+                  "data not entered again after the refresh")
+        quiet = min(w for w, state in trace.states.items() if w >= start - BEFORE and state == QUIET)
+        span = range(quiet - BEFORE + 4, back + AFTER + 1)
+        missing = [w for w in span if w not in status]
+        check(not missing, f"STATUS not read in windows {missing}")
+        self.check_states(trace, status, quiet, back)
+        return quiet, back, span, status, phase
+
+    @staticmethod
+    def data_again(trace, start):
+        windows = sorted(w for w in trace.states if w > start)
+        for w in windows:
+            if trace.states[w] == DATA and trace.states.get(w - 1) == REFRESH:
+                return w
+        return None
+
+    def check_states(self, trace, status, quiet, back):
+        refresh = back - REFRESH_WINDOWS
+        for window, value in status.items():
+            if window < quiet - BEFORE + 4 or window > back + 2 * AFTER:
+                continue
+            state = DATA if window < quiet or window >= back else (QUIET if window < refresh
+                                                                    else REFRESH)
+            check(value & STATUS_STATE == state and value & STATUS_DATA_MODE,
+                  f"STATUS 0x{value:04X} in window {window}, expected state "
+                  f"{STATE_NAMES[state]} with DATA_MODE (quiet from {quiet}, refresh from "
+                  f"{refresh}, data from {back})")
+
+    def check_phase_reads(self, trace, phase, span, gear=0):
+        read = [w for w in phase if w in span]
+        check(len(read) >= len(span) // 3, f"PHASE read in only {len(read)} windows")
+        for window in read:
+            value = phase[window]
+            check(value & PHASE_CODE == trace.code(window) and not value & PHASE_LINE_OFFSET
+                  and value & PHASE_GEAR == gear << 24,
+                  f"PHASE 0x{value:08X} in window {window}, the port drove code "
+                  f"{trace.code(window)}, expected line offset 0 and gear {gear}")
+
+
+class MasterQuiet(HeldTest, LowPowerRound):
+    """The reference pair's word held so that the follower walks one code per window
+    with the phase acquired. In quiet and refresh the loop is not enabled, so the code
+    stands, PHASE_ACQUIRED clears and the walk goes on in data."""
+
+    acquire = 16
+
+    async def body(self):
+        env = self.env
+        trace = LoopTrace(env)
+        data = await MasterTest.bring_up(self, env, {
+            "LOOP_GAIN": HELD_LOOP_GAIN, "TED_ACQUIRE": self.acquire,
+            "DURATION_REFRESH": REFRESH_WINDOWS}, at_export=self.write_line_taps)
+        await self.to_data_level(data)
+        await self.run_until(env, data + DATA_SETTLE + 2)
+        await self.export_task
+        status = (await env.read("STATUS")).data
+        check(status & STATUS_PHASE_ACQUIRED, f"STATUS 0x{status:04X}, the phase is not "
+              f"acquired {DATA_SETTLE} windows into data")
+
+        # Walk forward, away from the boundary at code 0
+        self.source.level = FORWARD
+        await self.run_until(env, self.window + 40)
+        walking = self.window
+        quiet, back, span, status, phase = await self.low_power_round(env, trace)
+        check(quiet - BEFORE > walking, f"quiet from window {quiet}, walk from {walking}")
+        loop_start = DATA
+
+        # One code per enabled window and none in the others
+        steps = {w: (trace.code(w + 1) - trace.code(w)) % CODES for w in span[:-1]}
+        wrong = {w: steps[w] for w in steps
+                 if steps[w] != int(enabled(trace.states[w], loop_start))}
+        check(not wrong, f"code steps {wrong} (window: step to the next window), quiet from "
+              f"{quiet} and data again from {back}")
+
+        # The bit is held only after enabled windows, and the walk keeps the count at 0
+        acquired = True
+        for window in span:
+            seen = bool(status[window] & STATUS_PHASE_ACQUIRED)
+            check(seen == acquired, f"PHASE_ACQUIRED {int(seen)} in window {window}, expected "
+                  f"{int(acquired)} (quiet from {quiet}, data again from {back})")
+            acquired = acquired and enabled(trace.states[window], loop_start)
+            check(not status[window] & (regmap.STATUS_LINE_BLOCK | regmap.STATUS_FREQ_LOCKED),
+                  f"STATUS 0x{status[window]:04X} in window {window}")
+        self.check_phase_reads(trace, phase, span)
+        self.results["quiet, data again"] = (quiet, back)
+        self.results["codes at quiet, at data, at the end"] = (
+            trace.code(quiet), trace.code(back), trace.code(span[-1]))
+
+
+class SlaveQuiet(LorTest, LowPowerRound):
+    """A held slave-role loop on random words never releases and steps phi by half a
+    symbol every STEP enabled windows. The search counter stands in quiet and refresh,
+    and the next step in data comes after the windows it still had to count."""
+
+    step = 25
+    level = 1
+    startup = {"DURATION_AGC": 30, "DURATION_ECHO": 30, "DURATION_FFE": 30,
+               "DURATION_NEXT": 30, "DURATION_DFE": 30, "DURATION_REFRESH": REFRESH_WINDOWS,
+               "TED_FREQ": 0}
+
+    def configure(self, env):
+        env.make_source = lambda run: RandomSource(97 + run)
+
+    def expected_codes(self, trace, last, loop_start):
+        """Code of every window up to `last` from the Hold rule, with I at 0 throughout."""
+        code, count, codes, steps = 0, 0, {}, []
+        for window in range(last + 1):
+            codes[window] = code
+            state, mse = trace.states[window], trace.mse[window]
+            if not enabled(state, loop_start):
+                continue
+            check(mse >= 1 << self.level, f"MSE_0 {mse} in window {window} would release the loop")
+            if mse < 1 << (self.level + 1):
+                count = 0
+            elif count + 1 >= self.step:
+                code ^= HALF_SYMBOL_CODES
+                count = 0
+                steps.append(window)
+            else:
+                count += 1
+        return codes, steps
+
+    async def body(self):
+        env = self.env
+        trace = LoopTrace(env)
+        await env.start_bench()
+        await program(env, {**self.startup, "TED_HOLD": self.step << 16 | self.level})
+        await env.write("CTRL", regmap.CTRL_START)
+        data = await wait_state(env, DATA, limit=2000)
+        await env.pins.until_window(data + 60)
+        quiet, back, span, status, phase = await self.low_power_round(env, trace)
+        loop_start = regmap.BY_NAME["LOOP_START"].reset >> 16 & 0xF
+
+        # Every window's code against the search steps of the Hold rule
+        last = span[-1]
+        expected, steps = self.expected_codes(trace, last, loop_start)
+        wrong = {w: (trace.code(w), expected[w]) for w in range(last + 1)
+                 if trace.code(w) != expected[w]}
+        check(not wrong, f"codes (seen, expected) {dict(list(wrong.items())[:8])}, search "
+              f"steps expected at the end of windows {steps}")
+        around = [w for w in steps if quiet - self.step <= w <= back + self.step]
+        check(any(w < quiet for w in around) and any(w >= back for w in around),
+              f"search steps {steps} do not surround quiet {quiet} to data {back}")
+        check(not [w for w in steps if quiet <= w < back], f"search steps {steps} in quiet")
+        for window in span:
+            check(not status[window] & (regmap.STATUS_FREQ_LOCKED | STATUS_PHASE_ACQUIRED),
+                  f"STATUS 0x{status[window]:04X} in window {window} of a held slave loop")
+        self.check_phase_reads(trace, phase, span)
+        self.results["data, quiet, data again"] = (data, quiet, back)
+        self.results["search steps at the end of windows"] = steps
+
+
+@cocotb.test()
+async def master_quiet(dut):
+    await run_uvm_test(MasterQuiet)
+
+
+@cocotb.test()
+async def slave_quiet(dut):
+    await run_uvm_test(SlaveQuiet)
