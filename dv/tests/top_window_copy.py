@@ -1,10 +1,11 @@
 """Timing loop held through quiet and refresh, in the master and the slave role."""
 
 import cocotb
-from lortb import LorTest, RandomSource, regmap, run_uvm_test
+from lortb import ChannelSource, LorTest, RandomSource, regmap, run_uvm_test
 from top_common import STATE_NAMES, check, program, wait_state
-from top_master import (DATA_SETTLE, FORWARD, HELD_LOOP_GAIN, HeldTest, MasterTest,
-                        STATUS_PHASE_ACQUIRED)
+from top_master import (DATA_LEVEL_DELAY, DATA_SETTLE, FORWARD, HELD_LOOP_GAIN, HELD_STARTUP,
+                        HELD_TED, STATUS_PHASE_ACQUIRED, TRAINING_NEUTRAL, HeldTest, MasterTest,
+                        StuckReference)
 
 DATA, QUIET, REFRESH = 7, 8, 9
 CODES = 1024
@@ -19,6 +20,19 @@ REFRESH_WINDOWS = 20
 # Windows traced on either side of the low-power round
 BEFORE = 12
 AFTER = 40
+PHI_MASK = (1 << 28) - 1
+PHI_CODE_LSB = 14
+FREQ_SHIFT = 8
+# With the reference word held at FORWARD the data-mode detector reads this constant
+FORWARD_DETECTOR = 156_672
+# A wide integral gain, so that I turns the code a few codes through the round
+SLAVE_KI = 4
+SLAVE_LOOP_GAIN = HELD_LOOP_GAIN & ~(0x1F << 24) | SLAVE_KI << 24
+
+
+def rs(value, shift):
+    magnitude = (abs(value) + (1 << (shift - 1))) // (1 << shift)
+    return magnitude if value >= 0 else -magnitude
 
 
 def enabled(state, loop_start):
@@ -27,13 +41,14 @@ def enabled(state, loop_start):
 
 
 class LoopTrace:
-    """Port phase code, state and the MSE of pair 0 as held in every compared window."""
+    """Port phase code, state, MSE of pair 0 and the model's phi and I in every window."""
 
     def __init__(self, env):
         self.env = env
         self.states = {}
         self.mse = {}
         self.codes = {}
+        self.loop = {}
         env.scoreboard.window_hooks.append(self.hook)
 
     def hook(self, run, window, out):
@@ -41,6 +56,7 @@ class LoopTrace:
         self.mse[window] = run.status_history[window][regmap.addr_of("MSE_0")]
         # The AFE monitor has just taken the code that the design drove in this window
         self.codes[window] = run.codes[window][1]
+        self.loop[window] = (out.debug["phi"], out.debug["integ"])
 
     def code(self, window):
         return self.codes[window]
@@ -156,7 +172,7 @@ class MasterQuiet(HeldTest, LowPowerRound):
             trace.code(quiet), trace.code(back), trace.code(span[-1]))
 
 
-class SlaveQuiet(LorTest, LowPowerRound):
+class SlaveSearch(LorTest, LowPowerRound):
     """A held slave-role loop on random words never releases and steps phi by half a
     symbol every STEP enabled windows. The search counter stands in quiet and refresh,
     and the next step in data comes after the windows it still had to count."""
@@ -219,11 +235,77 @@ class SlaveQuiet(LorTest, LowPowerRound):
         self.results["search steps at the end of windows"] = steps
 
 
+class SlaveRunning(LorTest, LowPowerRound):
+    """The reference pair's word held in the slave role, so that the released loop runs
+    on a constant detector in data and builds up I. In quiet and refresh the phase turns
+    by rs(I, 8) alone with I held."""
+
+    length = 1
+    seed = 1
+
+    def configure(self, env):
+        def make_source(run):
+            self.source = StuckReference(ChannelSource(self.length, self.seed, True))
+            self.source.level = TRAINING_NEUTRAL
+            return self.source
+        env.make_source = make_source
+
+    def expected_codes(self, trace, span):
+        """Code of every window of the span from the loop equations, starting from the
+        model's phi and I held in its first window."""
+        phi, integ = trace.loop[span[0]]
+        codes = {}
+        for window in span:
+            codes[window] = phi >> PHI_CODE_LSB & PHASE_CODE
+            if enabled(trace.states[window], DATA):
+                phi = (phi + FORWARD_DETECTOR + rs(integ, FREQ_SHIFT)) & PHI_MASK
+                integ += rs(FORWARD_DETECTOR, SLAVE_KI)
+            else:
+                phi = (phi + rs(integ, FREQ_SHIFT)) & PHI_MASK
+        return codes
+
+    async def body(self):
+        env = self.env
+        trace = LoopTrace(env)
+        await env.start_bench()
+        await program(env, {**HELD_STARTUP, "TED_CTRL": HELD_TED, "TED_HOLD": 0,
+                            "LOOP_GAIN": SLAVE_LOOP_GAIN, "TED_GEAR": 0, "TED_FREQ": 0,
+                            "DURATION_REFRESH": REFRESH_WINDOWS})
+        await env.write("CTRL", regmap.CTRL_START)
+        data = await wait_state(env, DATA, limit=2000)
+        await env.pins.until_window(data + DATA_LEVEL_DELAY)
+        self.source.level = FORWARD
+        await env.pins.until_window(data + 100)
+        quiet, back, span, status, phase = await self.low_power_round(env, trace)
+
+        # Detector and proportional path in data, the flywheel alone in quiet and refresh
+        expected = self.expected_codes(trace, span)
+        wrong = {w: (trace.code(w), expected[w]) for w in span if trace.code(w) != expected[w]}
+        check(not wrong, f"codes (seen, expected) {dict(list(wrong.items())[:8])}, quiet from "
+              f"{quiet} and data again from {back}")
+        turned = (expected[back] - expected[quiet]) % CODES
+        check(turned >= 4, f"the flywheel turned the code by only {turned} in quiet and refresh")
+        for window in span:
+            check(status[window] & regmap.STATUS_FREQ_LOCKED
+                  and not status[window] & STATUS_PHASE_ACQUIRED,
+                  f"STATUS 0x{status[window]:04X} in window {window}, the loop is released "
+                  f"in its last gear")
+        self.check_phase_reads(trace, phase, span)
+        self.results["data, quiet, data again"] = (data, quiet, back)
+        self.results["codes at quiet, at data, at the end"] = (
+            trace.code(quiet), trace.code(back), trace.code(span[-1]))
+
+
 @cocotb.test()
 async def master_quiet(dut):
     await run_uvm_test(MasterQuiet)
 
 
 @cocotb.test()
-async def slave_quiet(dut):
-    await run_uvm_test(SlaveQuiet)
+async def slave_search(dut):
+    await run_uvm_test(SlaveSearch)
+
+
+@cocotb.test()
+async def slave_running(dut):
+    await run_uvm_test(SlaveRunning)
