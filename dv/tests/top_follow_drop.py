@@ -63,7 +63,8 @@ def follow_scaled(register, direction):
 
 class FollowTrace:
     """Gain of the moved pair held in every window, and the follow reference r_p and
-    counter h_p rebuilt from it by the rule of the specification."""
+    counter h_p rebuilt from it by the rule of the specification. The state stays at
+    FFE and GROUP_DFE is never frozen, so the rule applies in every phase-0 window."""
 
     def __init__(self, env):
         self.gain = {}
@@ -75,6 +76,7 @@ class FollowTrace:
     def hook(self, run, window, out):
         aligner = run.model.aligner
         self.gain[window + 1] = run.model.gain_acc[PAIR] >> 8
+        # The model's r_p and h_p after its step of the window
         self.model_reference[window] = aligner.reference[PAIR]
         self.model_follow[window] = aligner.follow[PAIR]
 
@@ -85,10 +87,11 @@ class FollowTrace:
         reference = {moved: self.gain[moved - 1]}
         follow = {moved: FOLLOW_WINDOWS}
         for T in range(moved, last):
-            r, h = reference[T], follow[T]
             if T + 1 in self.restarts:
-                r, h = self.gain[T], FOLLOW_WINDOWS + 1
-            elif h and T % ROUND == TAP_ONE_PHASE:
+                reference[T + 1], follow[T + 1] = self.gain[T], FOLLOW_WINDOWS
+                continue
+            r, h = reference[T], follow[T]
+            if h and T % ROUND == TAP_ONE_PHASE:
                 r += follow_direction(self.gain[T], r) * (r >> 3)
             reference[T + 1] = r
             follow[T + 1] = max(h - 1, 0)
@@ -201,7 +204,10 @@ class FollowDrop(LorTest):
         for index in range(READS_AFTER_BLOCK):
             await self.read_tap(env, tap_one, third + BLOCK_LAST + 1 + ROUND * (index + 1))
 
-        self.results["moves (T_d, step)"] = [(first, 1), (second, -1), (third, -1)]
+        moves = [(move.decided, move.pair, move.step) for move in model.aligner.decisions]
+        check(moves == [(first, PAIR, 1), (second, PAIR, -1), (third, PAIR, -1)],
+              f"alignment moves {moves}")
+        self.results["moves (T_d, pair, step)"] = moves
         self.results["gain, r_p in T_d + 2"] = (gain, reference[third + 2])
         self.results["tap 1 read in T_d + 2, its dropped write-back"] = (hex(before), hex(scaled))
         self.results["tap 1 reads from T_d + 6"] = [hex(word) for word in reads.values()]

@@ -13,7 +13,7 @@ BLOCK_LAST = 29
 MOVE_DELAY = 3
 # DFE tap 1 of every pair is read in round phase 0
 TAP_ONE_PHASE = 0
-# Written into DFE tap 1 before the second move by -1, above the return floor
+# Written into DFE tap 1 before the later move by -1, above the return floor
 TAP_ONE_WORD = 3000 << 8
 
 
@@ -86,10 +86,9 @@ def test_second_minus_move_drops_the_follow_write_back():
     moved = decided + MOVE_DELAY
     read = int(held[decided + 2]["dfe"][PAIR, 0])
     assert read == TAP_ONE_WORD
-    scaled = align.follow_scale(read, 1)
-    assert scaled != CURSOR_REGISTER
+    assert read + (read >> 3) != CURSOR_REGISTER
 
-    # Move edge: registers of the table, then the counter and the reference restart
+    # Counter and reference restart at the move edge
     step_to(run, moved + 1)
     assert aligner.follow[PAIR] == align.FOLLOW_WINDOWS - 1
     assert aligner.reference[PAIR] == raised
