@@ -571,6 +571,11 @@ class RefModel:
                 row[p] = value
         self.slicer[:, :, n & (RING - 1)] = rows
 
+        # A retrain keeps the switch window, and the first export window after the
+        # announcement is its last one
+        if self.state == EXPORT and self.announce is not None and T > self.announce:
+            self.switch_index = [None] * PAIRS
+
     # Effective qualify Q[T] for the error of index T-9
     def _qualify(self, T):
         if self.state in (QUIET, REFRESH):
