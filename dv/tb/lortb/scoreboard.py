@@ -57,11 +57,15 @@ class LorScoreboard(uvm_component):
         self.writes_checked = 0
         self.coef_checked = 0
         self.coef_pending = None
+        self.csr_ready = False
         self.second_reads = 0
         self.seconds_compared = 0
         self.window_hooks = []
         self.last_out = None
         self.started = time.monotonic()
+
+    def end_of_elaboration_phase(self):
+        self.env.pins.monitors.append(self)
 
     # Inputs
     def write_word(self, record):
@@ -223,9 +227,10 @@ class LorScoreboard(uvm_component):
         if timebase.in_reset:
             self.coef_pending = ("reset", run, timebase.settled_in_reset())
             return
-        # Between the release and the first strobe DP_READY is not predicted
-        if window is None or window < 0:
-            self.coef_pending = ("early", run, None)
+        # DP_READY rises in the cycle before the first strobe. The strobe is seen
+        # only in cycle A, so an access set up before it is decided there.
+        if window is None:
+            self.coef_pending = ("early", run, (apb_item, timebase.cycle, self.csr_ready))
             return
         pair_map = env.mirror.read(regmap.addr_of("PAIR_MAP"))
         ref_pair = env.mirror.read(CTRL) >> 4 & 3
@@ -236,14 +241,39 @@ class LorScoreboard(uvm_component):
             pair_map=tuple(pair_map >> (2 * lane) & 3 for lane in range(4)), ref_pair=ref_pair)
         self.coef_pending = ("served", run, (access, access.slot_window))
 
+    def _decide_early(self):
+        _, run, (apb_item, setup, csr_ready) = self.coef_pending
+        if self.env.pins.timebase.first_strobe == setup + 1:
+            # The setup cycle is slot 1 of window -1 in the model's count of cycles
+            self.write_setup((apb_item, setup, -1, 1))
+        else:
+            self.coef_pending = ("not ready", run, csr_ready)
+
+    def observe(self, pins, sample, captured):
+        if not int(self.env.dut.rst_n.value):
+            self.csr_ready = False
+            return
+        self.csr_ready |= bool(sample.pready)
+        pending = self.coef_pending
+        if pending and pending[0] == "early" and pins.timebase.cycle == pending[2][1] + 1:
+            self._decide_early()
+
     def _check_coef(self, record, addr):
+        if self.coef_pending[0] == "early":
+            self._decide_early()
         kind, run, detail = self.coef_pending
         self.coef_pending = None
         where = (f"APB {'write' if record.write else 'read'} 0x{addr:04X} completed at cycle "
                  f"{record.cycle} (window {record.window} slot {record.slot})")
-        if kind == "early":
-            if record.write and not record.slverr:
-                raise BenchError(f"{where}: a window write before the first strobe was accepted")
+        if kind == "not ready":
+            if not record.slverr or (not record.write and record.data):
+                raise BenchError(f"{where}: PSLVERR {record.slverr} data 0x{record.data:08X} "
+                                 "with DP_READY low in the setup cycle, expected PSLVERR and 0")
+            # Before lor_csr has left its own reset PREADY is low anyway
+            if detail and record.wait_states:
+                raise BenchError(f"{where}: {record.wait_states} wait states with DP_READY low "
+                                 "in the setup cycle, expected none")
+            self.coef_checked += 1
             return
         if kind == "reset" or run is not self.env.run:
             if not record.slverr or (not record.write and record.data):

@@ -40,7 +40,7 @@ The specification leaves a few timings open. The bench uses the readings below.
 | `pready_o` | Low in every cycle of `rst_n` low, at least one wait state for a setup phase sampled at the first edge after release |
 | Coefficient window | The first access cycle is cycle A of the request. The model gives PSLVERR, the completion cycle and the read word |
 | Window access in datapath reset | PSLVERR and read data 0, with no wait state once the reset has settled |
-| Window access before the first strobe | `DP_READY` is not predicted there, so a read is unchecked and a write must end with PSLVERR |
+| Window access before the first strobe | `DP_READY` is high from the cycle before the first strobe. An access set up earlier ends with `PSLVERR`, read data 0 and no wait state, except that after `rst_n` wait states are allowed until `pready_o` has been high once. An access set up in the cycle before the strobe is served, with cycle A in the strobe cycle (slot 2 of window -1 in the model's count) |
 
 ## Channel options
 
