@@ -38,7 +38,7 @@ def echo_done(first_strobe, request, tap, write):
 
     Cycle M is the first from A + 3 on that lies in a window and whose round
     cycle is the tap's (tap mod 12). Window 0 starts in the cycle after the
-    first strobe, so the round cycle of a window cycle c is (c - F - 1) mod 12.
+    first strobe F, so a window cycle c has the round cycle (c - F - 1) mod 12.
     """
     cycle = max(request + 3, first_strobe + 1)
     while (cycle - first_strobe - 1) % ROUND_CYCLES != tap % ROUND_CYCLES:
