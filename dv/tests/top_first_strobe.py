@@ -13,7 +13,6 @@ DP_READY = regmap.STATUS_DP_READY
 
 ECHO_BASE = 0x8000
 ECHO_STRIDE = 0x400
-ECHO_TAPS = 32
 FFE_BASE = 0xA000
 FFE_STRIDE = 0x40
 MAIN_TAP_WORD = 0x0010_0000
@@ -82,13 +81,20 @@ class FirstStrobeTest(LorTest):
     def configure(self, env):
         env.make_source = lambda run: RandomSource(SEED + run)
 
-    def access(self, kind, offset):
+    def access(self, kind, offset, lead):
+        """Window access for a setup `lead` cycles after the first strobe.
+
+        The write's tap comes up in A + 3 and the read's in A + 14, the latest
+        cycle M, so a cycle A taken one cycle late or early moves their completion.
+        """
         pair = offset % 4
-        tap = (5 * offset + KINDS.index(kind)) % ECHO_TAPS
+        first_slot = lead + 3
         if kind == "echo write":
+            tap = first_slot % ROUND_CYCLES + ROUND_CYCLES * (offset % 2)
             data = -(0x1234 + 0x31 * offset) & 0xFFFF_FFFF
             return ApbItem(write=True, addr=echo_address(pair, tap), data=data), tap
         if kind == "echo read":
+            tap = (first_slot - 1) % ROUND_CYCLES + ROUND_CYCLES * (offset % 2)
             return ApbItem(addr=echo_address(pair, tap)), tap
         return ApbItem(addr=FFE_BASE + FFE_STRIDE * pair + 4 * FFE_MAIN_TAP), None
 
@@ -199,7 +205,7 @@ class SoftRelease(FirstStrobeTest):
         await self.start()
         for offset in range(1, CLEAR_TO_STROBE + LAST_OFFSET_AFTER_STROBE + 1):
             for kind in KINDS:
-                item, tap = self.access(kind, offset)
+                item, tap = self.access(kind, offset, offset - CLEAR_TO_STROBE)
                 record, first = await self.released(item, offset)
                 await self.judge(kind, tap, item, record, first, csr_ready=True)
             record, first = await self.released(ApbItem(addr=STATUS), offset)
@@ -236,7 +242,7 @@ class HardRelease(FirstStrobeTest):
         self.lead = self.log.first_strobe(release) - release
         for offset in range(self.lead + LAST_OFFSET_AFTER_STROBE + 1):
             for kind in KINDS:
-                item, tap = self.access(kind, offset)
+                item, tap = self.access(kind, offset, offset - self.lead)
                 record, first, csr_ready = await self.released(item, offset)
                 await self.judge(kind, tap, item, record, first, csr_ready)
             record, first, _ = await self.released(ApbItem(addr=STATUS), offset)
