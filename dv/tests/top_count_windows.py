@@ -242,7 +242,7 @@ class GainTest(LorTest):
             seen.setdefault(record.window, []).append((pair, record.data))
 
     async def check_gains(self, env, word0, old, new, last=3):
-        """The copy first holds `new` in window 0, so the gain held in window 0 is `old`."""
+        """GAIN_INIT is `old` in the copy before window 0 and `new` from window 0 on."""
         seen = await self.gain_reads(env, last)
         for window in range(last + 1):
             check(window in seen, f"GAIN_p not read in window {window}")
@@ -278,6 +278,7 @@ class GainAfterHardReset(GainTest):
 
 
 IN_RESET = "in reset"
+WITH_RELEASE = "with the release"
 BEHIND_RELEASE = "behind the release"
 
 
@@ -301,7 +302,18 @@ class GainAfterSoftReset(GainTest):
             await env.write("GAIN_INIT", GAIN_LATE)
             new = GAIN_LATE
         await env.pins.cycles(10)
-        release = await env.write("CTRL", 0)
+        ctrl = ApbItem(write=True, addr=regmap.addr_of("CTRL"), data=0)
+        if self.late_write == WITH_RELEASE:
+            # Back to back behind the clearing write, the last write that the copy follows
+            release, record = await env.transfers(
+                [ctrl, ApbItem(write=True, addr=regmap.addr_of("GAIN_INIT"), data=GAIN_LATE)])
+            check(record.cycle == release.cycle + 2, f"GAIN_INIT write completed in cycle "
+                  f"{record.cycle}, planned for cycle {release.cycle + 2}")
+            new = GAIN_LATE
+        else:
+            (release,) = await env.transfers([ctrl])
+        # The copy follows the registers until STATUS.DP_READY rises
+        old = new
         if self.late_write == BEHIND_RELEASE:
             # Completes in the datapath's first cycle out of reset, two before the first strobe
             record = await env.write("GAIN_INIT", GAIN_LATE, not_before=release.cycle + 2)
@@ -309,13 +321,19 @@ class GainAfterSoftReset(GainTest):
                   f"GAIN_INIT write completed in cycle {record.cycle} (window {record.window}), "
                   f"planned for cycle {release.cycle + 3}")
             new = GAIN_LATE
-        await self.check_gains(env, word0, GAIN_COPIED, new)
+        await self.check_gains(env, word0, old, new)
 
 
 class GainWrittenInSoftReset(GainAfterSoftReset):
     """GAIN_INIT written again while the datapath is in soft reset."""
 
     late_write = IN_RESET
+
+
+class GainWrittenWithRelease(GainAfterSoftReset):
+    """GAIN_INIT written again in the second cycle after the write that clears SOFT_RESET."""
+
+    late_write = WITH_RELEASE
 
 
 class GainWrittenBehindRelease(GainAfterSoftReset):
@@ -357,6 +375,11 @@ async def gain_after_soft_reset(dut):
 @cocotb.test()
 async def gain_written_in_soft_reset(dut):
     await run_uvm_test(GainWrittenInSoftReset)
+
+
+@cocotb.test()
+async def gain_written_with_release(dut):
+    await run_uvm_test(GainWrittenWithRelease)
 
 
 @cocotb.test()

@@ -172,6 +172,7 @@ class RefModel:
 
         # Loop state held in the current window
         self.gain_acc = [GAIN_RESET] * PAIRS
+        self.follow_copy()
         self.blw_acc = [0] * PAIRS
         self.blw_acc_last = [0] * PAIRS
         self.timing = TimingLoop()
@@ -217,6 +218,13 @@ class RefModel:
         self.out_dec = [0] * PAIRS
         self.out_erasure = [0] * PAIRS
         self.status = self._snapshot(self.cfg.settings())
+
+    def follow_copy(self):
+        """Takes the registers into the copy that the edge before window 0 loads
+        the gain from. The datapath does so in every cycle while STATUS.DP_READY
+        is low, and reset() does so once, so a caller that writes a register in
+        datapath reset calls this after the write."""
+        self.gain_init_start = self.cfg.settings().gain_init
 
     # Timing loop state, as tests and scripts name it
     @property
@@ -392,9 +400,10 @@ class RefModel:
         cfg = self.cfg.settings()
         state = self.state
         # The gain loads GAIN_INIT at the edge before window 0 too, because the
-        # sequencer is already idle there
+        # sequencer is already idle there. That edge still sees the copy from
+        # before STATUS.DP_READY rose, not the copy of window 0.
         if T == 0:
-            self.gain_acc = [cfg.gain_init << 8] * PAIRS
+            self.gain_acc = [self.gain_init_start << 8] * PAIRS
 
         # Ports held in window T
         self.status = self._snapshot(cfg)

@@ -1,7 +1,5 @@
 """Windows from which the model's event counters count, and its gain before window 0."""
 
-import pytest
-
 from lormodel import Config, RefModel
 from lormodel import config as reg
 from model_drive import short_config
@@ -145,10 +143,6 @@ def gains(model, cfg, windows):
     return held_gains
 
 
-NOT_FOLLOWED = ("RefModel.step loads the gain at T == 0 from the configuration copy held in "
-                "window 0, not from the copy held before the edge before window 0")
-
-
 def test_gain_after_copy_load_and_datapath_reset():
     cfg = Config()
     cfg.write(reg.GAIN_INIT, 200)
@@ -158,21 +152,32 @@ def test_gain_after_copy_load_and_datapath_reset():
     assert gains(model, cfg, 3) == [[200] * PAIRS] * 3
 
 
-@pytest.mark.xfail(strict=True, reason=NOT_FOLLOWED)
 def test_gain_at_window_0_after_reset_is_the_reset_value():
     cfg = Config()
     model = RefModel(cfg, reduced=True)
-    # The copy first holds the write in window 0
+    # Written after the copy stopped following, so first held in window 0
     cfg.write(reg.GAIN_INIT, 200)
     assert gains(model, cfg, 3) == [[GAIN_RESET] * PAIRS] + [[200] * PAIRS] * 2
 
 
-@pytest.mark.xfail(strict=True, reason=NOT_FOLLOWED)
-def test_gain_at_window_0_after_soft_reset_is_the_last_copy():
+def test_gain_at_window_0_takes_a_write_in_soft_reset():
     cfg = Config()
     cfg.write(reg.GAIN_INIT, 200)
     model = RefModel(cfg, reduced=True)
     gains(model, cfg, 4)
     model.reset()
     cfg.write(reg.GAIN_INIT, 96)
-    assert gains(model, cfg, 3) == [[200] * PAIRS] + [[96] * PAIRS] * 2
+    model.follow_copy()
+    assert gains(model, cfg, 3) == [[96] * PAIRS] * 3
+
+
+def test_gain_at_window_0_skips_a_write_after_the_copy_stopped_following():
+    cfg = Config()
+    cfg.write(reg.GAIN_INIT, 200)
+    model = RefModel(cfg, reduced=True)
+    gains(model, cfg, 4)
+    model.reset()
+    cfg.write(reg.GAIN_INIT, 64)
+    model.follow_copy()
+    cfg.write(reg.GAIN_INIT, 96)
+    assert gains(model, cfg, 3) == [[64] * PAIRS] + [[96] * PAIRS] * 2

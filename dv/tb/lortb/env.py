@@ -20,6 +20,9 @@ MASTER_EXPORT_WINDOWS = 32
 SOFT_RELEASE_TO_STROBE = 5
 # Entry into soft reset goes through the datapath's synchronizer
 SOFT_ENTRY_GRACE = 3
+# STATUS.DP_READY rises four cycles after the clearing write, so the copy still
+# follows a write that completes up to two cycles after it
+SOFT_RELEASE_FOLLOWED = 2
 
 
 class Run:
@@ -185,6 +188,15 @@ class LorEnv(uvm_env):
         elif was and not now:
             self.pins.timebase.leave_reset()
             self.soft_release_cycle = record.cycle
+
+    def copy_follows(self, cycle):
+        """Whether the datapath's copy takes a write completed in `cycle` at once,
+        as it does while STATUS.DP_READY is low. After rst_n no write completes
+        that early, so only a soft reset is followed."""
+        if self.pins.timebase.in_reset:
+            return True
+        release = self.soft_release_cycle
+        return release is not None and cycle <= release + SOFT_RELEASE_FOLLOWED
 
     # Data switch
     def _announce_hook(self, run, window, out):

@@ -304,8 +304,12 @@ class LorScoreboard(uvm_component):
                     run.uncertain &= ~cleared
                 env.cfg.write(reg.addr, record.data, record.strobe)
                 return
-            effective = env.pins.timebase.effective_window(record.window, record.slot)
-            run.pending.append((effective, reg.addr, record.data, record.strobe))
+            if env.copy_follows(record.cycle):
+                env.cfg.write(reg.addr, record.data, record.strobe)
+                run.model.follow_copy()
+            else:
+                effective = env.pins.timebase.effective_window(record.window, record.slot)
+                run.pending.append((effective, reg.addr, record.data, record.strobe))
             if reg.addr == CTRL:
                 env.ctrl_written(old, env.mirror.read(reg.addr), record)
             return
