@@ -337,7 +337,8 @@ class GainWrittenWithRelease(GainAfterSoftReset):
 
 
 class GainWrittenBehindRelease(GainAfterSoftReset):
-    """GAIN_INIT written again right behind the write that clears SOFT_RESET."""
+    """GAIN_INIT written again three cycles after the write that clears SOFT_RESET,
+    the first write that the copy no longer follows."""
 
     late_write = BEHIND_RELEASE
 
