@@ -92,6 +92,14 @@ computation on the plant.
 | `test_window_reference_pair` | reduced | In idle a `CTRL` write moves `REF_PAIR`, ending in each of the 12 round cycles, and a write to FFE tap 3 of the new reference pair starts in the next cycle. It must end with `PSLVERR` in its third access cycle and leave the tap as it was, and the same write to the pair that has just stopped being the reference pair must be accepted | 12 s processor |
 | `test_acquired_after_refresh` | reduced | Master role, `TED_ACQUIRE` 8, quiet and refresh of 10 windows, then the reference pair's ADC word held at 1023 into data mode so that its clip block keeps the loop from running. `STATUS` must read 0x867 in the first data window and 0x8E7 from the second, with the loop idle | 13 s processor |
 | `test_align_slide[4]`, `test_align_slide[8]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state and some slide back. From `ALIGN_DONE` on every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. Seed 4 is expected to fail (pair 3 at about 98.8 % after its return, README known issues) | about 260 to 290 s processor each |
+| `test_pslverr_timing` | reduced | A monitor checks `PSLVERR` in every cycle over about 700 transfers: reads and writes that succeed, every hole of the register map, window addresses outside the blocks, partial strobes, the main tap and the pinned precursor, window accesses with `DP_READY` low and across a soft reset, back to back and after idle gaps. `PSLVERR` must be high exactly in the last cycle of each transfer that the interface's tables make an error, and low in every other cycle | 24 to 28 s |
+| `test_role_output` | reduced | `CTRL.ROLE_MASTER` written 0 to 1 and back in idle, ending in each of the 12 round cycles, between writes that must not move it. `afe_role_master_o` must change in the cycle that the copy rule gives, and equal the model's copy in every window | 7 to 9 s |
+| `test_loop_quiet` (`master_quiet`, `slave_search`, `slave_running`) | reduced | Quiet and refresh in data mode with the timing loop running. The master-role follower, the slave-role hold search and a released slave loop on a constant detector stand through quiet and refresh (the slave phase turns by the integral only), `PHASE_ACQUIRED` clears and the loop runs again in data | 9 to 17 s each |
+| `test_follow_drop` | reduced | Three moves of pair 1 forced through FFE tap 3 writes, the third by -1 while DFE tap 1 follows the gain from the second, with `T_d + 2` in round phase 0 and the gain more than an eighth below the reference. DFE tap 1 must read exactly 2048 << 8 after the move edge, so the follow write-back of window `T_d + 2` is dropped | 14 to 17 s |
+| `test_switch_window` (`switch_window`, `retrain_before_switch`, `retrain_inside_switch`) | reduced | Large FFE taps with a step of 31, so that each qualified update takes one leak step and two window reads count the qualified errors. At `SKEW` 0, 3, 7 and 15 exactly 24 indices from `n_p` are unqualified, an MSE-alarm retrain before the switch ends the window at the first export window, and one inside it leaves the rest unqualified | 8 to 9 s each |
+| `test_count_windows` (four counters) | reduced | A clip, an impulse, a start-up restart and an MSE-alarm retrain at known windows, with `COUNT_p` and `RESTARTS` read in every window around them. Each must step in the window that Interrupt events gives, with the interrupt pulse seen on `irq_o` | 2 to 3 s each |
+| `test_gain_before_window_0` (five cases) | reduced | `GAIN_p` read in windows 0 to 3 after `rst_n` and after soft resets with `GAIN_INIT` written before, during and up to three cycles after the clearing write. Window 0 must show the copy held before the edge that starts it | 3 to 4 s each |
+| `test_first_strobe_soft`, `test_first_strobe_hard` | reduced | Window reads and writes set up in every cycle from the release to four cycles after the first strobe, after a soft reset and after `rst_n`. A setup with `DP_READY` low ends with `PSLVERR`, read data 0 and no effect, and one from the cycle before the first strobe on is served in the cycle that the Coefficient window section gives | 7 to 8 s each |
 | `test_clip_freeze` | reduced | A clip burst in round phase 2 on pair 1 in the DFE phase. No tap of the pair moves while it is frozen and every tap moves in the round after | 28 s |
 | `test_diag_reflections` | reduced | Connectors at 2.5 m (head bank) and 7 m (tail bank), two searches after 5,000 echo windows checked against the channel's placed reflections | 66 s |
 | `test_diag_reflections_full` (slow) | full | The same with connectors at 10 m and 60 m of a 100 m link | not run |
