@@ -40,7 +40,7 @@ class OutputSide:
         self.written = deque([empty] * KEPT, maxlen=KEPT)
         self.total = 0
         self.unread = [0] * PAIRS
-        self.started = False
+        self.aligning = True
         self.last_depth = None
         self.first = None
         self.second = None
@@ -54,15 +54,18 @@ class OutputSide:
         entries read, or None.
         """
         depth = list(depth)
-        if not self.started and self.total >= max(depth) + 1:
-            self.started = True
+
+        # The FIFOs take the same writes, so every pair holds its D_p + 1 entries
+        # once the deepest one does. A depth change that leaves a pair short puts
+        # the output side back to aligning, as before the first read.
+        filled = self.total >= max(depth) + 1
+        if filled and (self.aligning or depth != self.last_depth):
             self.unread = [d + 1 for d in depth]
-        elif self.started and depth != self.last_depth:
-            self.unread = [d + 1 for d in depth]
+        self.aligning = not filled
         self.last_depth = depth
 
         self.first = self.second = None
-        if self.started and all(u >= d + 1 for u, d in zip(self.unread, depth)):
+        if not self.aligning and all(u >= d + 1 for u, d in zip(self.unread, depth)):
             self.first = self._read()
         for entry in entries:
             self.written.append(entry)
