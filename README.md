@@ -372,5 +372,4 @@ every layout above comes from the flow alone.
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on the previous landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
-| A depth change that a pair has not yet filled keeps every lane aligning in the design, while the specification and the model realign at once | The two differ only within about 15 windows of the first slicer symbol after a reset, which no test reaches |
 | `.ci/run` has not been run on a machine with two cores, and on this one it came within 3 s of 30 minutes | See CI wall time. The run shared the machine with a full-size synthesis and, for seven minutes, a second CI run, and the two `test_align_slide` cases and the model tests set the end |
