@@ -1,7 +1,7 @@
-"""Timing loop held through quiet and refresh, in the master and the slave role."""
+"""Timing loop through quiet and refresh, and the PAIR_MAP copy of the coefficient window."""
 
 import cocotb
-from lortb import ChannelSource, LorTest, RandomSource, regmap, run_uvm_test
+from lortb import ApbItem, ChannelSource, LorTest, RandomSource, regmap, run_uvm_test
 from top_common import STATE_NAMES, check, program, wait_state
 from top_master import (DATA_LEVEL_DELAY, DATA_SETTLE, FORWARD, HELD_LOOP_GAIN, HELD_STARTUP,
                         HELD_TED, STATUS_PHASE_ACQUIRED, TRAINING_NEUTRAL, HeldTest, MasterTest,
@@ -296,6 +296,116 @@ class SlaveRunning(LorTest, LowPowerRound):
             trace.code(quiet), trace.code(back), trace.code(span[-1]))
 
 
+IDENTITY_MAP = 0xE4
+# Lane i names physical pair i + 1
+ROTATED_MAP = 0x39
+SLOTS = 3
+# DFE tap 1 of every physical pair, positive and below 2^21, so the word is the value
+MARKS = (0x1011, 0x2011, 0x3011, 0x4011)
+WRITTEN = 0x0A5A
+# Completion slot of the PAIR_MAP write and slot of the window access's cycle A
+PLACEMENTS = ((0, 2), (0, 0), (1, 0), (1, 1), (2, 1), (2, 2), (2, 0))
+
+
+def lanes(pair_map):
+    return [pair_map >> (2 * lane) & 3 for lane in range(4)]
+
+
+def copy_window(window, slot):
+    """First window whose configuration copy holds a write completed in (window, slot)."""
+    return window + (2 if slot == 2 else 1)
+
+
+class PairMapCopy(LorTest):
+    """A PAIR_MAP write completes in each slot of a window in idle, and a read or write
+    of DFE tap 1 follows with its cycle A before and after the copy takes the write.
+    The access reaches the pair that the copy held in the window of cycle A names."""
+
+    def configure(self, env):
+        env.make_source = lambda run: RandomSource(53 + run)
+
+    async def dfe_read(self, lane):
+        record = await self.env.read(regmap.coef_address("dfe", lane, 1))
+        check(not record.slverr, f"read of DFE tap 1 of lane {lane} answered PSLVERR")
+        return record.data
+
+    async def dfe_write(self, lane, value):
+        record = await self.env.write(regmap.coef_address("dfe", lane, 1), value)
+        check(not record.slverr, f"write of DFE tap 1 of lane {lane} answered PSLVERR")
+
+    async def check_marks(self, pair_map, marks, what):
+        """Reads tap 1 of every lane through a settled pair map."""
+        for lane, pair in enumerate(lanes(pair_map)):
+            value = await self.dfe_read(lane)
+            check(value == marks[pair], f"{what}: lane {lane} (pair {pair}) reads "
+                  f"0x{value:08X}, expected 0x{marks[pair]:08X}")
+
+    async def set_map(self, pair_map):
+        record = await self.env.write("PAIR_MAP", pair_map)
+        await self.env.pins.until_window(copy_window(record.window, record.slot) + 1)
+
+    async def map_then_access(self, slot, access_slot, write, lane, value):
+        """The PAIR_MAP write completes in `slot`, and the access to lane `lane` takes
+        cycle A in the first cycle after it that lies in `access_slot`."""
+        env = self.env
+        addr = regmap.coef_address("dfe", lane, 1)
+        map_item = ApbItem(write=True, addr=regmap.addr_of("PAIR_MAP"), data=ROTATED_MAP,
+                           finish_slot=slot)
+        # For a window access the driver's finish slot is the slot of cycle A
+        access_item = ApbItem(write=write, addr=addr, data=value, finish_slot=access_slot)
+        written, access = await env.transfers([map_item, access_item])
+        check(written.slot == slot and not written.wait_states,
+              f"PAIR_MAP write completed in slot {written.slot} after {written.wait_states} "
+              f"wait states, planned slot {slot} with none")
+        request = access.cycle - access.wait_states
+        check(2 <= request - written.cycle <= 1 + SLOTS,
+              f"cycle A {request - written.cycle} cycles after the PAIR_MAP write")
+        offset = slot + request - written.cycle
+        check(offset % SLOTS == access_slot, f"cycle A in slot {offset % SLOTS}, planned "
+              f"{access_slot}")
+        request_window = written.window + offset // SLOTS
+        taken = request_window >= copy_window(written.window, slot)
+        pair = lanes(ROTATED_MAP if taken else IDENTITY_MAP)[lane]
+        check(not access.slverr, f"access to 0x{addr:04X} answered PSLVERR")
+        return access, pair, taken, request_window - written.window
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        await env.pins.cycles(SLOTS * 4)
+        for lane, mark in enumerate(MARKS):
+            await self.dfe_write(lane, mark)
+        await self.check_marks(IDENTITY_MAP, MARKS, "marks in idle")
+
+        seen = set()
+        for number, (slot, access_slot) in enumerate(PLACEMENTS):
+            for write in (False, True):
+                lane = number % 4
+                value = WRITTEN + number
+                access, pair, taken, windows = await self.map_then_access(
+                    slot, access_slot, write, lane, value)
+                where = (f"PAIR_MAP written in slot {slot}, {'write' if write else 'read'} of "
+                         f"lane {lane} with cycle A {windows} windows on in slot {access_slot}, "
+                         f"copy {'with' if taken else 'without'} the write")
+                seen.add((slot, taken))
+                if write:
+                    landed = list(MARKS)
+                    landed[pair] = value
+                    await env.pins.until_window(env.pins.timebase.window + 2)
+                    await self.check_marks(ROTATED_MAP, landed, f"{where}, pair {pair} written")
+                    restore = lanes(ROTATED_MAP).index(pair)
+                    await self.dfe_write(restore, MARKS[pair])
+                else:
+                    check(access.data == MARKS[pair], f"{where}: read 0x{access.data:08X}, "
+                          f"expected 0x{MARKS[pair]:08X} of pair {pair}")
+                await self.set_map(IDENTITY_MAP)
+                await self.check_marks(IDENTITY_MAP, MARKS, f"{where}, marks restored")
+
+        expected = {(slot, taken) for slot in (0, 2) for taken in (False, True)} | {(1, True)}
+        check(seen == expected, f"(completion slot, copy taken) covered {sorted(seen)}")
+        self.results["placements (PAIR_MAP slot, slot of cycle A)"] = PLACEMENTS
+
+
 @cocotb.test()
 async def master_quiet(dut):
     await run_uvm_test(MasterQuiet)
@@ -309,3 +419,8 @@ async def slave_search(dut):
 @cocotb.test()
 async def slave_running(dut):
     await run_uvm_test(SlaveRunning)
+
+
+@cocotb.test()
+async def pair_map_copy(dut):
+    await run_uvm_test(PairMapCopy)

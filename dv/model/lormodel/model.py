@@ -269,12 +269,14 @@ class RefModel:
         """Serves one coefficient window access as lor_csr and lor_lms do.
 
         Cycle A is the first access cycle of the APB transfer, slot `slot` of
-        window `window` (the window to be stepped next when omitted). pair_map
-        and ref_pair are the register values in cycle A and default to the
-        model's register copy. Returns a CoefAccess: done_window and done_slot
-        give the cycle in which PREADY completes the transfer, err the PSLVERR
-        answer. An unmapped address or a partial-strobe write completes in A,
-        a write to a fixed or pinned FFE tap in A + 2.
+        window `window` (the window to be stepped next when omitted). ref_pair
+        is CTRL.REF_PAIR of the register in cycle A, and pair_map gives the
+        PAIR_MAP lanes of the configuration copy held in the window of cycle A.
+        Both default to the model's register copy. Returns a CoefAccess:
+        done_window and done_slot give the cycle in which PREADY completes the
+        transfer, err the PSLVERR answer. An unmapped address or a
+        partial-strobe write completes in A, a write to a fixed or pinned FFE
+        tap in A + 2.
 
         The tap is served in cycle M, the first cycle from A + 3 on whose round
         cycle is the tap's, and a read completes in M + 2, a write in M + 3.

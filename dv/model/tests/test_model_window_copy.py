@@ -1,4 +1,5 @@
-"""Timing loop state through quiet and refresh, which lie outside its enabled states."""
+"""Timing loop state through quiet and refresh, and the PAIR_MAP that a DFE window
+access takes in cycle A."""
 
 import numpy as np
 import pytest
@@ -140,3 +141,71 @@ def test_master_follower_stands_and_acquisition_clears(acquire):
     if acquire:
         assert acquired[:2] == [True, True]
     assert acquired[2:] == [False] * (back - first)
+
+
+PAIR_MAP = 0x64
+IDENTITY_MAP = 0xE4
+# Lane i names physical pair i + 1
+ROTATED_MAP = 0x39
+MARKS = (0x1011, 0x2011, 0x3011, 0x4011)
+WRITTEN = 0x0A5A
+ZERO = [0] * 4
+# Cycle A in window 10, so the tap's slot comes up in window 11 or later
+REQUEST_WINDOW = 10
+
+
+def marked_model():
+    model = RefModel(short_config(start=False), reduced=True)
+    dfe = np.zeros_like(model.dfe)
+    dfe[:, 0] = MARKS
+    model.set_coefficients(dfe=dfe)
+    for _ in range(REQUEST_WINDOW):
+        model.step(ZERO, ZERO)
+    return model
+
+
+def remap_and_serve(model, access):
+    """The copy takes the rotated map from the window after cycle A on."""
+    model.step(ZERO, ZERO)
+    model.cfg.write(PAIR_MAP, ROTATED_MAP)
+    while model.window <= access.slot_window + 2:
+        model.step(ZERO, ZERO)
+
+
+@pytest.mark.parametrize("slot", [0, 1, 2])
+@pytest.mark.parametrize("lane", range(4))
+def test_dfe_read_keeps_the_pair_of_cycle_a(lane, slot):
+    model = marked_model()
+    access = model.coef_request(0xA100 + 0x80 * lane, False, window=REQUEST_WINDOW, slot=slot)
+    assert access.target.row == lane and access.slot_window > REQUEST_WINDOW
+    remap_and_serve(model, access)
+    assert access.rdata == MARKS[lane]
+
+    # With cycle A in the remapped window the lane names the next pair
+    later = model.coef_request(0xA100 + 0x80 * lane, False, slot=slot)
+    while later.rdata is None:
+        model.step(ZERO, ZERO)
+    assert later.rdata == MARKS[(lane + 1) % 4]
+
+
+@pytest.mark.parametrize("slot", [0, 1, 2])
+@pytest.mark.parametrize("lane", range(4))
+def test_dfe_write_lands_on_the_pair_of_cycle_a(lane, slot):
+    model = marked_model()
+    access = model.coef_request(0xA100 + 0x80 * lane, True, WRITTEN, window=REQUEST_WINDOW,
+                                slot=slot)
+    remap_and_serve(model, access)
+    expected = list(MARKS)
+    expected[lane] = WRITTEN
+    assert model.dfe[:, 0].tolist() == expected
+    assert np.count_nonzero(model.dfe[:, 1:]) == 0
+
+
+def test_explicit_map_overrides_the_register_copy():
+    model = marked_model()
+    model.cfg.write(PAIR_MAP, ROTATED_MAP)
+    pair_map = tuple(IDENTITY_MAP >> (2 * lane) & 3 for lane in range(4))
+    access = model.coef_request(0xA180, False, window=REQUEST_WINDOW, slot=1, pair_map=pair_map)
+    while access.rdata is None:
+        model.step(ZERO, ZERO)
+    assert access.target.row == 1 and access.rdata == MARKS[1]

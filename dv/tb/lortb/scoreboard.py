@@ -227,9 +227,19 @@ class LorScoreboard(uvm_component):
         if window is None or window < 0:
             self.coef_pending = ("early", run, None)
             return
-        pair_map = env.mirror.read(regmap.addr_of("PAIR_MAP"))
         ref_pair = env.mirror.read(CTRL) >> 4 & 3
         request_window, request_slot = (window + 1, 0) if slot == 2 else (window, slot + 1)
+
+        # PAIR_MAP is the one of the configuration copy held in the window of cycle A.
+        # The model holds the copy of the window it stepped last, so we add the pending
+        # writes that take effect by the window of cycle A.
+        pair_map_addr = regmap.addr_of("PAIR_MAP")
+        pair_map = env.cfg.read(pair_map_addr)
+        for effective, written, data, strobe in run.pending:
+            if written == pair_map_addr and effective <= request_window:
+                mask = regmap.BY_ADDR[written].mask & regmap.strobe_mask(strobe)
+                pair_map = pair_map & ~mask | data & mask
+
         access = run.model.coef_request(
             addr, apb_item.write, apb_item.data, window=request_window, slot=request_slot,
             strobe=apb_item.strobe,
