@@ -377,7 +377,7 @@ class PairMapCopy(LorTest):
             await self.dfe_write(lane, mark)
         await self.check_marks(IDENTITY_MAP, MARKS, "marks in idle")
 
-        seen = set()
+        seen, reached = set(), {}
         for number, (slot, access_slot) in enumerate(PLACEMENTS):
             for write in (False, True):
                 lane = number % 4
@@ -388,6 +388,7 @@ class PairMapCopy(LorTest):
                          f"lane {lane} with cycle A {windows} windows on in slot {access_slot}, "
                          f"copy {'with' if taken else 'without'} the write")
                 seen.add((slot, taken))
+                reached.setdefault((slot, access_slot), []).append(pair)
                 if write:
                     landed = list(MARKS)
                     landed[pair] = value
@@ -403,7 +404,8 @@ class PairMapCopy(LorTest):
 
         expected = {(slot, taken) for slot in (0, 2) for taken in (False, True)} | {(1, True)}
         check(seen == expected, f"(completion slot, copy taken) covered {sorted(seen)}")
-        self.results["placements (PAIR_MAP slot, slot of cycle A)"] = PLACEMENTS
+        self.results["pair reached by the read and the write, per (PAIR_MAP slot, slot of "
+                     "cycle A)"] = reached
 
 
 @cocotb.test()
