@@ -10,5 +10,6 @@ def test_loop_quiet(case):
     run_top("top_window_copy", "lor_reduced.f", "top_reduced", testcase=case)
 
 
-def test_pair_map_copy():
-    run_top("top_window_copy", "lor_reduced.f", "top_reduced", testcase="pair_map_copy")
+@pytest.mark.parametrize("case", ["pair_map_copy", "pair_map_at_release"])
+def test_pair_map_copy(case):
+    run_top("top_window_copy", "lor_reduced.f", "top_reduced", testcase=case)

@@ -408,6 +408,77 @@ class PairMapCopy(LorTest):
                      "cycle A)"] = reached
 
 
+# Soft reset timing, counted from the cycle in which the clearing write completes
+CLEAR_TO_STROBE = 5
+READY_AFTER_CLEAR = CLEAR_TO_STROBE - 1
+# Setups in the cycle before the first strobe (cycle A is the strobe cycle) and in it
+RELEASE_OFFSETS = (CLEAR_TO_STROBE - 1, CLEAR_TO_STROBE)
+# A PAIR_MAP write that completes here changes the registers only once DP_READY is high
+BEHIND_RELEASE = READY_AFTER_CLEAR - 1
+
+
+class PairMapAtRelease(PairMapCopy):
+    """PAIR_MAP changes around a soft reset, and a DFE tap 1 write follows with its
+    cycle A in the first strobe cycle or in window 0. While DP_READY is low the copy
+    follows the registers, and from window 0 on it holds every earlier write."""
+
+    async def released_write(self, lane, value, offset, behind):
+        """Soft reset, then the DFE write set up `offset` cycles after the clearing write.
+        PAIR_MAP is written in the reset, or `behind` with its completion BEHIND_RELEASE
+        cycles after the clearing write."""
+        env = self.env
+        await env.write("CTRL", regmap.CTRL_SOFT_RESET)
+        if not behind:
+            await env.write("PAIR_MAP", ROTATED_MAP)
+        await env.pins.cycles(8)
+        start = env.pins.timebase.cycle + 2
+        items = [ApbItem(write=True, addr=regmap.addr_of("CTRL"), data=0, not_before=start)]
+        if behind:
+            items.append(ApbItem(write=True, addr=regmap.addr_of("PAIR_MAP"), data=ROTATED_MAP,
+                                 not_before=start + BEHIND_RELEASE))
+        items.append(ApbItem(write=True, addr=regmap.coef_address("dfe", lane, 1), data=value,
+                             not_before=start + 1 + offset))
+        records = await env.transfers(items)
+        released, record = records[0].cycle, records[-1]
+        setup = record.cycle - record.wait_states - 1
+        check(released == start + 1 and setup == released + offset,
+              f"clearing write completed in cycle {released} and the DFE write set up in "
+              f"cycle {setup}, planned {start + 1} and {start + 1 + offset}")
+        if behind:
+            check(records[1].cycle == released + BEHIND_RELEASE,
+                  f"PAIR_MAP write completed {records[1].cycle - released} cycles after the "
+                  f"clearing write, planned {BEHIND_RELEASE}")
+        check(not record.slverr, f"DFE write set up {offset} cycles after the release "
+              "answered PSLVERR")
+
+    async def body(self):
+        env = self.env
+        await env.start_bench()
+        await env.pins.cycles(SLOTS * 4)
+        cleared = (0,) * 4
+        outcomes = {}
+        cases = [(offset, behind) for behind in (False, True) for offset in RELEASE_OFFSETS]
+        for number, (offset, behind) in enumerate(cases * 2):
+            lane = (number + 1) % 4
+            value = WRITTEN + number
+            await self.released_write(lane, value, offset, behind)
+
+            # Cycle A is the strobe cycle or the first cycle of window 0
+            taken = not behind or offset == CLEAR_TO_STROBE
+            pair = lanes(ROTATED_MAP if taken else IDENTITY_MAP)[lane]
+            landed = list(cleared)
+            landed[pair] = value
+            await env.pins.until_window(4)
+            await self.check_marks(
+                ROTATED_MAP, landed, f"write of lane {lane} with cycle A "
+                f"{offset + 1 - CLEAR_TO_STROBE} cycles after the first strobe, PAIR_MAP "
+                f"written {'behind the release' if behind else 'in reset'}, pair {pair} "
+                "expected")
+            outcomes.setdefault(("behind" if behind else "in reset", offset), []).append(pair)
+            await self.set_map(IDENTITY_MAP)
+        self.results["pair reached, per (PAIR_MAP write, setup after the release)"] = outcomes
+
+
 @cocotb.test()
 async def master_quiet(dut):
     await run_uvm_test(MasterQuiet)
@@ -426,3 +497,8 @@ async def slave_running(dut):
 @cocotb.test()
 async def pair_map_copy(dut):
     await run_uvm_test(PairMapCopy)
+
+
+@cocotb.test()
+async def pair_map_at_release(dut):
+    await run_uvm_test(PairMapAtRelease)
