@@ -413,7 +413,8 @@ CLEAR_TO_STROBE = 5
 READY_AFTER_CLEAR = CLEAR_TO_STROBE - 1
 # Setups in the cycle before the first strobe (cycle A is the strobe cycle) and in it
 RELEASE_OFFSETS = (CLEAR_TO_STROBE - 1, CLEAR_TO_STROBE)
-# A PAIR_MAP write that completes here changes the registers only once DP_READY is high
+# A write completing here changes the registers in the cycle in which DP_READY rises,
+# so the copy never follows it
 BEHIND_RELEASE = READY_AFTER_CLEAR - 1
 
 
@@ -424,8 +425,8 @@ class PairMapAtRelease(PairMapCopy):
 
     async def released_write(self, lane, value, offset, behind):
         """Soft reset, then the DFE write set up `offset` cycles after the clearing write.
-        PAIR_MAP is written in the reset, or `behind` with its completion BEHIND_RELEASE
-        cycles after the clearing write."""
+        With `behind` the PAIR_MAP write completes BEHIND_RELEASE cycles after the
+        clearing write, otherwise it is made in the reset."""
         env = self.env
         await env.write("CTRL", regmap.CTRL_SOFT_RESET)
         if not behind:
