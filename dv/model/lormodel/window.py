@@ -38,7 +38,8 @@ def _cycle(entry):
 def decode(addr, sizes, pair_map, ref_pair):
     """Tap behind a window byte address, or None where the window has no tap.
 
-    pair_map and ref_pair are the register values taken with the request.
+    pair_map and ref_pair are the values that the request takes in cycle A, as
+    RefModel.coef_request describes them.
     """
     addr &= 0xFFFC
     if ECHO_BASE <= addr < ECHO_BASE + 0x400 * PAIRS:
