@@ -148,6 +148,7 @@ class RefModel:
         self.pending = deque()
         # First windows of the clear rounds still due, one per restart
         self.clear_rounds = set()
+        self.pinned_pair = self.cfg.settings().ref_pair
         self.window_writes = {}
         self.window_reads = {}
 
@@ -262,6 +263,9 @@ class RefModel:
         for pair, ffe, dfe in moved:
             views["ffe"][pair] = ffe
             views["dfe"][pair] = dfe
+        ref_pair = self.cfg.settings().ref_pair
+        if ref_pair != self.pinned_pair:
+            views["ffe"][ref_pair, FFE_PRECURSOR] = 0
         return views
 
     def coef_request(self, addr, write, wdata=0, window=None, slot=0, strobe=0xF,
@@ -444,6 +448,8 @@ class RefModel:
         while self.pending and self.pending[0][0] <= T:
             _, index, values = self.pending.popleft()
             self.bank.flat[index] = values
+        if cfg.ref_pair != self.pinned_pair:
+            self._pin_precursor(cfg.ref_pair)
         # Keep what the Q block and the output side still need
         self.realignments = [r for r in self.realignments if not r.done(T)]
         self._move_ffe(T)
@@ -603,6 +609,16 @@ class RefModel:
                       self.status["mse"], tap_one, DFE_CURSOR_VALUE)
         aligner.advance(T, self.state, self._loop_on(cfg.start_ted) and released and locked)
         aligner.land(T)
+
+    # A new reference pair loses its stored precursor in the first window that
+    # holds it. Pending write-backs of the phase still carry the old value, so
+    # they are cleared as well.
+    def _pin_precursor(self, pair):
+        self.pinned_pair = pair
+        index = self.bank.index("ffe", pair, FFE_PRECURSOR)
+        self.bank.flat[index] = 0
+        for _, indices, values in self.pending:
+            values[indices == index] = 0
 
     # FFE move of the pairs whose moved set the lanes read from window T
     def _move_ffe(self, T):
