@@ -122,6 +122,16 @@ def test_stored_value_is_gone_when_the_pair_stops_being_the_reference():
     check_pair_zero_output(run, xf, schedule, visible, count)
 
 
+def test_one_window_as_the_reference_pair_clears_the_register():
+    count, pinned = 60, 30
+    schedule = {pinned: 0, pinned + 1: 1}
+    run, xf, visible = idle_run(count, schedule)
+    taps = run.precursor()
+    assert taps[pinned - 1] == WORD
+    assert taps[pinned:] == [0] * (count - pinned)
+    check_pair_zero_output(run, xf, schedule, visible, count)
+
+
 def test_pending_write_back_does_not_bring_the_value_back():
     # An echo write in the precursor's round phase queues every tap of that
     # phase, with tap 3 of pair 0 still at WORD, to land after the pin
