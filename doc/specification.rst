@@ -221,7 +221,9 @@ pairs tap 3 adapts, so their FFEs can absorb a fractional skew between pairs.
 With four precursor taps a pair that is sampled half a symbol late still
 reaches the target, which two would not allow. Fixed and pinned taps are never
 changed by the LMS engine. The register of tap 3 of the reference pair is held
-at 0, so a pair that stops being the reference pair adapts its tap 3 from 0.
+at 0 from the first window whose configuration copy holds that
+``CTRL.REF_PAIR``, so a pair that stops being the reference pair adapts its
+tap 3 from 0, even after one window as the reference pair.
 
 The RTL takes ``M`` from ``FfeMainTap`` in ``lor_pkg`` and the precursor from
 ``FfeMainTap - 1``, so ``M`` can be moved (from 1 to 15) by that one constant.

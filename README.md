@@ -357,7 +357,6 @@ every layout above comes from the flow alone.
 | Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
 | `test_align_slide[4]` fails: pair 3 decides about 98.8 % of its training symbols right after its return | On the two-sample stimulus of seed 4 pairs 2 and 3 slide back after their move by -1. Both now return to `ALIGN` 0 and their lanes follow the partner, but in the model pair 3 then decides 98.80 % of its training symbols right against the 99 % the test asks (`dv/targets/README.rst`, Return after a slide-back). Seed 5 pair 3, which never slides back, misses the same way in the model runs (98.55 %). `test_align_slide[8]`, whose pairs 1 and 2 slide back and return, passes |
 | A pair that returns after a slide-back keeps its old alignment until a start-up restart | The return flag keeps the pair's check off, because without it a pair moved and slid back a second time and lost the training time (96.91 % right on seed 3 of the two-sample runs). On the specification's 1 m example that alignment is the worse one, with the cursor on the larger sample and a precursor the FFE must cancel |
-| The model's FFE reads the stored tap 3 register of a pair that becomes the reference pair | With `REF_PAIR` 1 in idle, a write of 0x00011000 to tap 3 of pair 0 and then `REF_PAIR` 0, the design's lanes read 0 for that tap, as the pin asks, while the model multiplies the stored value (lane 0 soft output 712 in the design and 720 in the model in window 39). The specification does not yet say what the register of a pair holds when it becomes the reference pair, so `test_window_reference_pair` clears each precursor before its pair becomes the reference pair |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |

@@ -102,6 +102,7 @@ computation on the plant.
 | `test_first_strobe_soft`, `test_first_strobe_hard` | reduced | Window reads and writes set up in every cycle from the release to four cycles after the first strobe, after a soft reset and after `rst_n`. A setup with `DP_READY` low ends with `PSLVERR`, read data 0 and no effect, and one from the cycle before the first strobe on is served in the cycle that the Coefficient window section gives | 7 to 8 s each |
 | `test_output_fill` (`deep_change`, `one_short`, `change_back`) | reduced | `SKEW` changes in idle within 20 windows of a hard or soft reset, before the changed pair holds its new depth plus one, then a change once every FIFO is filled. The test computes the lanes itself from the ADC words: no read and the last symbol held on every lane while a pair is short, every pair realigned to its newest entries when reading resumes, and no gap at a filled change | 3 to 5 s each |
 | `test_pair_map_copy` (`pair_map_copy`, `pair_map_at_release`) | reduced | DFE tap 1 of each pair marked in idle, `PAIR_MAP` changed with the write completing in each slot, then a read and a write of a lane's tap 1 with cycle A before and after the copy takes the map, and around a soft reset. The word read and the pair a write lands on (read back on every lane) must follow the copy held in the window of cycle A | 5 to 16 s each |
+| `test_reference_tap_pinned_in_idle`, `test_reference_tap_released_in_training` | reduced | FFE tap 3 of pair 0 written while pair 1 is the reference pair, then `REF_PAIR` moved to pair 0 and back in idle. Every lane's soft value is checked against an idle FFE computed in the test and the tap reads 0 from the window whose copy holds the new `REF_PAIR`. The second case then trains on 3 m and must equal, from the pin on, a model that never took the write, with pair 0's tap 3 adapted from 0 | 5 s and 41 to 47 s |
 | `test_clip_freeze` | reduced | A clip burst in round phase 2 on pair 1 in the DFE phase. No tap of the pair moves while it is frozen and every tap moves in the round after | 28 s |
 | `test_diag_reflections` | reduced | Connectors at 2.5 m (head bank) and 7 m (tail bank), two searches after 5,000 echo windows checked against the channel's placed reflections | 66 s |
 | `test_diag_reflections_full` (slow) | full | The same with connectors at 10 m and 60 m of a 100 m link | not run |
