@@ -185,10 +185,10 @@ taken on the channel before it.
 | Slave role at +100 ppm, 100 m: quiet and refresh, MSE-alarm retrain from the echo state | link held or regained | quiet of 50,000 windows with the partner silent: PASS with our echo unchanged and with it drifting 1 % over the quiet (the phase moved -0.0015 UI against the partner, then at most 0.05 % symbol errors). With a 2 % echo drift, the script's default, the link is lost (93 %), on this design and on the one before. Retrain with the register durations: PASS (320,002 windows, the phase moved +0.0023 UI over the echo state, then 1.05 % symbol errors). Retrain with the shortened phases of the script: FAIL, no data state within its budget | `jitter.py --ppm 100 --events --quiet-echo-gain 1.0` (and `1.01`, and the default 1.02), `jitter.py --ppm 100 --events --quiet 0 --retrain reset` |
 | Pairs half a symbol behind the reference pair | data mode held on every pair, each within 1 dB of its bound's better alignment less its zero-skew gap | with the reset values, DFE tap 1 following the gain after a move by -1 and the LMS steps rounding halves away from zero, 1 m: pairs 1 to 3 move by -1 on seeds 1 to 3 and every seed PASSES (seed 1 pair 1 at 45.97 dB against 45.67 needed, 0.30 dB short before the rule). 30 m: no move, data mode held, FAIL on seeds 1 to 3 (pairs 1 to 3 short by up to 3.1 dB). 100 m: no move, PASS on seeds 1 and 2, seed 3 pair 2 short by 0.7 dB | `snr.py --half-skew --against-bound --models fixed` (runs in `dv/targets/README.rst`) |
 | Long data-mode run, 30 m | phase, integrator, gains and FFE taps bounded, link held | PASS on the previous landing (200,001 data windows, every figure under half of its limit). Not re-run | `dv/targets/long_run.py` |
-| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --drift 1024 --after 10000` |
+| Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 1 m, the script's default steps on seeds 1 to 3 (+0.54, +0.45 and -0.28 UI): FAIL, each start-up reaches data with no symbol errors, the code does not cross and 93 to 94 % of the symbols are wrong at the end. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --length 1 --seed 1` (to 3), `master_100m.py --drift 1024 --after 10000` |
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 and -100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with the acquisition start and gear step scaled to the shortened echo state (315 s for the three) | `make test` (`dv/targets/test_link.py`) |
-| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. The slow `test_align_depths` moves pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (both on this landing's final RTL, 1,244 and 1,171 s). `test_align_short` in `make test` makes the same moves bit-exact but pair 1 does not retrain (expected to fail, see the known issues) | `make test`, `make test-full` |
+| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. The slow `test_align_depths` moves pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (both on this landing's final RTL, 1,244 and 1,171 s). `test_align_short` in `make test` makes the same moves bit-exact but pair 1 does not retrain (expected to fail, see the known issues). Further cases pin documented timings directly, beside the model: `PSLVERR` in every cycle, the role output, window accesses around the first strobe, `PAIR_MAP` of a window request, the gain and the copy at window 0, the windows from which the counters count, the switch window across a retrain, the timing loop in quiet and refresh, the follow write-back at a second move, a depth change before a FIFO is filled and the reference pair's tap 3 (`dv/tb/README.md`) | `make test`, `make test-full` |
 | Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). Not re-run on this landing's RTL, which changed the canceller slot selects, the alignment check and the LMS step rounding | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
@@ -359,7 +359,7 @@ every layout above comes from the flow alone.
 | A pair that returns after a slide-back keeps its old alignment until a start-up restart | The return flag keeps the pair's check off, because without it a pair moved and slid back a second time and lost the training time (96.91 % right on seed 3 of the two-sample runs). On the specification's 1 m example that alignment is the worse one, with the cursor on the larger sample and a precursor the FFE must cancel |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
-| The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
+| The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, and at 1 m so do the steps of 0.28 to 0.54 UI of `master_100m.py` on seeds 1 to 3, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
 | Most top-level crossing cases run without a working link | Seven crossing cases in `make test` drive the follower with a held reference-pair ADC word and no working link (`dv/tb/README.md`). Only `cross_both_ways_link` and `path_length_link` (slow) cross on a working link, once each way. Two crossings in the same direction on a working link, a block at +2 in data and a block at -2 before data are not reached at the top level |
 | With `DURATION_DFE` under 3 an alignment move can land in the export state (R5-4) | The reset values keep it far away. A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
 | A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
@@ -371,4 +371,5 @@ every layout above comes from the flow alone.
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on the previous landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
+| After `rst_n` the wait states of a window access refused for `DP_READY` are not checked | The documents give no signal for the cycle in which `lor_csr` leaves its own reset, so `test_first_strobe_hard` and the bench check only `PSLVERR`, read data 0 and no effect there. The design answered setups in the first three cycles after `rst_n` rises with 2, 1 and 0 wait states |
 | `.ci/run` has not been run on a machine with two cores, and on this one it came within 3 s of 30 minutes | See CI wall time. The run shared the machine with a full-size synthesis and, for seven minutes, a second CI run, and the two `test_align_slide` cases and the model tests set the end |
