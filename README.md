@@ -196,48 +196,43 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS on the RTL of 971cd54, before this landing's RTL changes: 141,589 um2 (0.1416 mm2), per unit below. The run on the merged RTL has not finished | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS on the RTL of 971cd54: worst +127.7 ps, from a configuration register of `lor_csr` to `prdata_o`. The run on the merged RTL has not finished | `make synth` |
-| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,068.8 ps and removal +4,868.4 ps on the RTL of 971cd54, with 65,736 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +875.1 ps, removal at least +29.3 ps) | `make synth`, `make pnr` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,079 um2 (0.1411 mm2), per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +76.1 ps, from the sequencer state to the look-ahead sums of `lor_slicer` | `make synth` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,147.3 ps and removal +4,874.5 ps, with 65,749 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +875.1 ps, removal at least +29.3 ps) | `make synth`, `make pnr` |
 | Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on 239a7e0), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below was made with the constraints and scripts of da12c3e on the RTL of
-971cd54, that is before the slicer, LMS window, TED, CSR window and symbol
-alignment changes of this landing, and took 145 minutes on the loaded
-machine. Its per-unit setup figures were read from its reports by
-`syn/slack_by_unit.py` as it now is, which leaves the reset pins out of the
-setup endpoints (they counted there in the run's own summary). The run on the
-merged RTL (050a3dc, with `lor_align` at 48e327c, before that unit gained its
-return flag `z_p`) was started and had not finished when this section was
-written, so area and setup slack of the final RTL are not known. The flow
-flattens `lor_align`, whose cells count under the glue of `lor_top`.
+run below was made on this landing's RTL, constraints and scripts (unchanged
+since 6d3a8d4) and took 93 minutes on the shared machine. The setup figures
+per unit come from the run's own summary, which leaves the reset pins out of
+the setup endpoints. The flow flattens `lor_align`, whose cells count under
+the glue of `lor_top`.
 
 | Unit | Area (um2) | Sequential (um2) | Worst setup slack (ps) |
 | --- | --- | --- | --- |
 | lor_ec | 41,112 | 7,995 | +328.2 |
-| lor_lms | 37,075 | 8,621 | +280.1 |
-| lor_next | 29,691 | 6,474 | +477.6 |
-| lor_slicer | 10,605 | 2,472 | +272.0 |
-| lor_afe_if | 8,808 | 4,439 | +258.6 |
-| lor_ffe | 6,093 | 1,495 | +501.3 |
-| lor_rxfront | 3,333 | 730 | +533.7 |
-| lor_mon | 2,091 | 560 | +421.2 |
-| lor_csr | 1,122 | 589 | +683.7 |
-| lor_ted | 1,000 | 256 | +453.8 |
-| lor_seq | 364 | 52 | +314.4 |
-| lor_align and glue of lor_top | 296 | 75 | +365.8 (lor_align), +127.7 (top-level ports) |
-| Total | 141,589 (0.1416 mm2) | 33,758 | +127.7 |
+| lor_lms | 36,091 | 8,621 | +240.5 |
+| lor_next | 29,691 | 6,474 | +474.8 |
+| lor_slicer | 10,986 | 2,456 | +76.1 |
+| lor_afe_if | 8,808 | 4,439 | +231.8 |
+| lor_ffe | 6,115 | 1,495 | +462.1 |
+| lor_rxfront | 3,342 | 730 | +523.8 |
+| lor_mon | 2,084 | 560 | +411.5 |
+| lor_csr | 1,112 | 590 | +706.5 |
+| lor_ted | 1,024 | 256 | +433.6 |
+| lor_seq | 377 | 52 | +379.8 |
+| lor_align and glue of lor_top | 339 | 96 | +395.8 (lor_align), +155.7 (top-level ports) |
+| Total | 141,079 (0.1411 mm2) | 33,763 | +76.1 |
 
 Recovery and removal are timed at every reset pin. Before placement each
 synchronizer drives its reset pins through one net with no buffer, and the
-datapath synchronizer's net is a single `INVx1` with 65,736 pins, for which
+datapath synchronizer's net is a single `INVx1` with 65,749 pins, for which
 OpenSTA extrapolates 297 ns. The worst recovery slack is therefore
--397,068.8 ps on the datapath reset and -8,043.5 ps on the 1,495 pins of
-the `lor_csr` reset, and the worst removal slack is +4,868.4 ps. This is a
+-397,147.3 ps on the datapath reset and -8,055.6 ps on the `lor_csr` reset,
+and the worst removal slack is +4,874.5 ps. This is a
 miss. It shows only that the nets must be buffered, and the buffered figure
 needs a placed `lor_top`, which has not been made. The laid-out units take
 their `rst_ni` with a 500 ps input delay, which gives the top-level reset
@@ -251,7 +246,10 @@ pairs and its buffering came out differently in each run (+50.0 ps and
 -33.9 ps on two runs with neither unit changed). Each canceller core now
 loads a one-hot slot register per four lanes from the next slot, marked
 `keep`, so the counter drives about 230 registers instead. The worst path of
-the whole design is now the APB read data.
+the whole design now runs from the sequencer state into the look-ahead sums of
+`lor_slicer`, which take the decision history by the slicer mode of their
+window (+76.1 ps), and the worst top-level port path is the APB read data
+(+155.7 ps).
 
 ### Layout
 
@@ -366,7 +364,7 @@ every layout above comes from the flow alone.
 | The channel's far-end pulse table keeps 96 taps built on a 384-symbol grid and drops the slow skin-effect tail of the longer cables | The dropped part is -84.2, -51.7 and -35.7 dB of the far-end pulse energy at 1, 30 and 100 m (seed 1), nearly all of it past what the FFE and DFE reach, so the channel hides residual ISI of about -40 to -46 dB against the cursor at 100 m after the equalizer. A table of 3,072 taps on an 8,192-symbol grid keeps it to -60.8 dB and left the 100 m start-up passing (symbol errors 0.20 / 0 / 0 / 0.57 %, SNR 29.53 / 32.06 / 34.30 / 28.22 dB), but the channel's block path then took about 100 s for 400,000 words against the 60 s of `test_block_generation_is_fast`, so it is not in. `test_plant_keeps_the_far_end_to_60_db` marks 30 and 100 m expected to fail |
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
-| Reset recovery is not met in `make synth` | Before placement each reset synchronizer drives its reset pins through one unbuffered net, and OpenSTA gives the datapath reset (65,736 pins on one `INVx1`) a recovery slack of -397,068.8 ps and the `lor_csr` reset -8,043.5 ps (RTL of 971cd54, see Area and timing per unit). The buffered figure needs a placed `lor_top`, which does not fit the machine. The laid-out `lor_seq` and `lor_align` meet recovery and removal at both corners with their `rst_ni` taken 500 ps after the clock edge |
+| Reset recovery is not met in `make synth` | Before placement each reset synchronizer drives its reset pins through one unbuffered net, and OpenSTA gives the datapath reset (65,749 pins on one `INVx1`) a recovery slack of -397,147.3 ps and the `lor_csr` reset -8,055.6 ps (see Area and timing per unit). The buffered figure needs a placed `lor_top`, which does not fit the machine. The laid-out `lor_seq` and `lor_align` meet recovery and removal at both corners with their `rst_ni` taken 500 ps after the clock edge |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and the larger units were not started on the shared machine. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on the previous landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
