@@ -137,24 +137,21 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's code (575704a, after which only the README and one test's
-layout changed) from a fresh clone with an empty HOME and `CI=true`, while a
-full-size `make synth` ran on the same machine and, for its first seven
-minutes, a second `.ci/run` that was then stopped, so the times are upper
-bounds. Every step passed in 1,797 s (30.0 min), against 819 s for the
-previous landing's run with only a `make synth` beside it. The new top-level
-tests add about 13 minutes of processor time to the test step, most of it the
-two `test_align_slide` cases.
+this landing's code (d6fd57e) from a fresh clone with an empty HOME and
+`CI=true`, with nothing else running on the machine. Every step passed in
+1,352 s (22.5 min), against 1,797 s for the previous landing's run beside a
+full-size `make synth`. This landing's new top-level tests sit in the two
+groups that had the most room.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
-| install | 5 s | pinned packages present |
-| lint and elaboration | 473 s | clean |
-| first build of the reduced `lor_top` | 473 s | self-check passed |
-| formal | 473 s | seven proof and cover tasks passed |
-| mutants | 871 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 1,679 s | 467 passed, 5 expected failures |
-| unit benches and top-level groups | 1,797 s | every group passed, the slowest in 1,296 s with one expected failure |
+| install | 3 s | pinned packages present |
+| lint and elaboration | 274 s | clean |
+| first build of the reduced `lor_top` | 274 s | self-check passed |
+| formal | 274 s | seven proof and cover tasks passed |
+| mutants | 587 s | 28 of 30 killed, the two waived rows survived |
+| model tests | 1,309 s | 536 passed, 5 expected failures |
+| unit benches and top-level groups | 1,352 s | every group passed, the slowest in 1,061 s with one expected failure |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
@@ -370,4 +367,4 @@ every layout above comes from the flow alone.
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
 | The LMS data registers load in every cycle, also while groups are frozen | They lost their enable to save area. The requirements give no power figure to check this against |
 | After `rst_n` the wait states of a window access refused for `DP_READY` are not checked | The documents give no signal for the cycle in which `lor_csr` leaves its own reset, so `test_first_strobe_hard` and the bench check only `PSLVERR`, read data 0 and no effect there. The design answered setups in the first three cycles after `rst_n` rises with 2, 1 and 0 wait states |
-| `.ci/run` has not been run on a machine with two cores, and on this one it came within 3 s of 30 minutes | See CI wall time. The run shared the machine with a full-size synthesis and, for seven minutes, a second CI run, and the two `test_align_slide` cases and the model tests set the end |
+| `.ci/run` has not been run on a machine with two cores | On this machine's eight cores it took 1,352 s with nothing beside it (see CI wall time) and 1,797 s on the previous landing beside a full-size synthesis. Its groups run side by side, so on two cores it will take several times as long, which has not been measured against CI's two-hour limit |
