@@ -109,6 +109,13 @@ class CountTest(LorTest):
               f"expected ({window}, 2)")
         self.results[f"{what} pulse window"] = window
 
+    @staticmethod
+    def log_states(env):
+        states = {}
+        env.scoreboard.window_hooks.append(
+            lambda run, window, out: states.__setitem__(window, out.seq_state))
+        return states
+
     async def start(self, env):
         record = await env.write("CTRL", START)
         return record.window + (2 if record.slot == 2 else 1)
@@ -171,9 +178,7 @@ class RestartCount(CountTest):
 
     async def body(self):
         env = self.env
-        states = {}
-        env.scoreboard.window_hooks.append(
-            lambda run, window, out: states.__setitem__(window, out.seq_state))
+        states = self.log_states(env)
         await self.prepare(env, {**CHECKED_PHASES, "MSE_THRESH_DATA": 1})
         start = await self.start(env)
         # Idle in the window that holds START, then AGC, echo, FFE, NEXT and five DFE windows
@@ -199,9 +204,7 @@ class RetrainCount(CountTest):
 
     async def body(self):
         env = self.env
-        states = {}
-        env.scoreboard.window_hooks.append(
-            lambda run, window, out: states.__setitem__(window, out.seq_state))
+        states = self.log_states(env)
         await self.prepare(env, {**CHECKED_PHASES, "MSE_THRESH_DATA": 0, "ALARM_THRESH": 1,
                                  "ALARM_CTRL": 1 << 31 | ECHO << 16 | ALARM_HOLDOFF})
         await self.start(env)
