@@ -329,6 +329,7 @@ module lor_align
     align_all_move_o.carry = flight;
     align_all_move_o.apply = apply;
     align_all_move_o.later = apply_later_q;
+    align_all_move_o.undo  = '0;
   end
 
   assign align_slc_follow_o = following;

@@ -219,6 +219,8 @@ package lor_pkg;
   localparam int unsigned AlignDwellW = 16;
   localparam int unsigned AlignSettleW = 16;
   localparam int unsigned AlignFollowW = 12;
+  localparam int unsigned AlignStallWindows = 512;
+  localparam int unsigned AlignStallMseShift = 16;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 
@@ -459,12 +461,15 @@ package lor_pkg;
   // decided in window T_d, block is held in T_d + 1 to T_d + 29 and carry in
   // T_d + 1 and T_d + 2. apply is held in T_d + 2 unless a start-up restart
   // dropped the move, and the pair's FFE and DFE registers move at the edge
-  // that ends it, one tap later when later is set.
+  // that ends it, one tap later when later is set. A return after a failed
+  // move by -1 comes the same way with later and undo set, and the pair's
+  // registers then take back what that move dropped.
   typedef struct packed {
     logic [NumPairs-1:0] block;
     logic carry;
     logic [NumPairs-1:0] apply;
     logic [NumPairs-1:0] later;
+    logic [NumPairs-1:0] undo;
   } align_move_t;
 
   // Realignment in the master role, held for the one window C whose phase

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Pairs that see every partner symbol as two samples, closed loop on the bit-exact model.
 
-Reduced size, slave role. On every pair but the reference pair r, ADC word w carries
-12 x(w) / 64 + 22 x(w - 1) / 64 ADC LSB, with x the partner's channel symbol in soft
+Slave role, reduced size unless --size full. On every pair but the reference pair r,
+ADC word w carries 12 x(w) / 64 + 22 x(w - 1) / 64 ADC LSB, with x the partner's channel symbol in soft
 units, and pair r carries 12 x(w) / 64. The pairs on two samples settle with the cursor
 on the larger one and move by -1 in the FFE or NEXT state. A run passes when every
 pair decides at least 99 % of its training symbols right from ALIGN_DONE on and its
@@ -74,7 +74,17 @@ REGISTERS = {
     "ALIGN_CTRL": 0x0114_0651,
     "MSE_THRESH_DATA": 0,
 }
-ADDRESSES = {**{name: getattr(regs, name) for name in REGISTERS if hasattr(regs, name)},
+# At full size the echo state is shorter, and the tail bank is frozen because the
+# echo fits the head taps
+FULL_REGISTERS = {
+    **REGISTERS,
+    "DURATION_ECHO": 1200,
+    "DURATION_FFE": 2500,
+    "DURATION_NEXT": 1000,
+    "DURATION_DFE": 800,
+    "GROUP_EC_TAIL": 0x8200_0B09,
+}
+ADDRESSES = {**{name: getattr(regs, name) for name in FULL_REGISTERS if hasattr(regs, name)},
              "MSE_THRESH_DATA": regs.MSE_THRESH_BASE + 16}
 
 
@@ -85,8 +95,8 @@ class TwoSampleChannel(Channel):
     symbol in word w is w - ARRIVAL + skew[p], so the channel's deskew is `skew`.
     """
 
-    def __init__(self, seed, ref_pair, skew, echo, crosstalk):
-        super().__init__(length_m=1, seed=seed, reduced=True, noise_db=None)
+    def __init__(self, seed, ref_pair, skew, echo, crosstalk, reduced=True):
+        super().__init__(length_m=1, seed=seed, reduced=reduced, noise_db=None)
         self.ref_pair = ref_pair
         self.skew = list(skew)
         # Word w carries x(w - lag) as its first sample
@@ -150,8 +160,9 @@ class TwoSampleChannel(Channel):
         return words
 
 
-def draw(seed):
-    """Reference pair, SKEW depths, echo and NEXT of one seed."""
+def draw(seed, near_scale=1.0):
+    """Reference pair, SKEW depths, echo and NEXT of one seed, the echo and NEXT scaled
+    by `near_scale`."""
     rng = np.random.default_rng([seed, 0x25])
     ref_pair = int(rng.integers(PAIRS))
     skew = rng.integers(0, SKEW_DEPTHS, PAIRS)
@@ -159,7 +170,7 @@ def draw(seed):
 
     def taps(envelope):
         signs = rng.choice([-1.0, 1.0], len(envelope))
-        return signs * rng.uniform(0.5, 1.0, len(envelope)) * np.asarray(envelope)
+        return near_scale * signs * rng.uniform(0.5, 1.0, len(envelope)) * np.asarray(envelope)
 
     echo = np.array([taps(ECHO_ENVELOPE) for _ in range(PAIRS)])
     crosstalk = {(victim, aggressor): taps(NEXT_ENVELOPE)
@@ -167,11 +178,12 @@ def draw(seed):
     return ref_pair, skew, echo, crosstalk
 
 
-def stimulus(seed):
+def stimulus(seed, reduced=True, near_scale=1.0):
     """Channel, reference pair and register writes by name, SKEW included."""
-    ref_pair, skew, echo, crosstalk = draw(seed)
-    channel = TwoSampleChannel(seed, ref_pair, skew, echo, crosstalk)
-    writes = {**REGISTERS, "SKEW": sum(depth << (4 * p) for p, depth in enumerate(skew))}
+    ref_pair, skew, echo, crosstalk = draw(seed, near_scale)
+    channel = TwoSampleChannel(seed, ref_pair, skew, echo, crosstalk, reduced)
+    writes = {**(REGISTERS if reduced else FULL_REGISTERS),
+              "SKEW": sum(depth << (4 * p) for p, depth in enumerate(skew))}
     return channel, ref_pair, writes
 
 
@@ -193,15 +205,15 @@ def lane_follows(training, data):
     return training[0] >= MIN_CORRECT and data[0] >= LANE_MARGIN * others
 
 
-def run_seed(seed, agc=BENCH_AGC, writes=()):
-    channel, ref_pair, named = stimulus(seed)
+def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
+    channel, ref_pair, named = stimulus(seed, reduced, near_scale)
     cfg = loop.Config()
     for name, value in named.items():
         cfg.write(ADDRESSES.get(name, regs.SKEW), value)
     for addr, value in writes:
         cfg.write(addr, value)
     limit = sum(named[f"DURATION_{phase}"] for phase in ("AGC", "ECHO", "FFE", "NEXT", "DFE"))
-    model = loop.make_model("fixed", cfg, reduced=True)
+    model = loop.make_model("fixed", cfg, reduced=reduced)
     runner = loop.LinkRun(model, "fixed", channel, agc + limit + 2_000 + DATA_WINDOWS)
     done = []
 
@@ -273,6 +285,9 @@ def main():
                         help="window in which the AGC state begins")
     parser.add_argument("--writes", default="",
                         help="register writes ADDR=VALUE,... after the case's own")
+    parser.add_argument("--size", choices=("reduced", "full"), default="reduced")
+    parser.add_argument("--near-scale", type=float, default=1.0,
+                        help="factor on the echo and NEXT responses")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
@@ -280,7 +295,8 @@ def main():
     writes = loop.parse_writes(args.writes)
     failed = 0
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_seed, seed, args.agc, writes) for seed in seeds]
+        futures = [pool.submit(run_seed, seed, args.agc, writes, args.size == "reduced",
+                               args.near_scale) for seed in seeds]
         for future in futures:
             result = future.result()
             failed += not result["pass"]

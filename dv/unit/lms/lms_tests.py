@@ -26,9 +26,9 @@ INDEX_W = 13
 REQ_REF_PAIR_LSB = 45
 # realign_t is valid, forward
 REALIGN_VALID_BIT = 1
-# align_move_t is block, carry, apply and later, one bit per pair but carry
-ALIGN_MOVE_W = 3 * m.NUM_PAIRS + 1
-ALIGN_CARRY_BIT = 2 * m.NUM_PAIRS
+# align_move_t is block, carry, apply, later and undo, one bit per pair but carry
+ALIGN_MOVE_W = 4 * m.NUM_PAIRS + 1
+ALIGN_CARRY_BIT = 3 * m.NUM_PAIRS
 
 m.configure(os.environ.get("LOR_LMS_SIZE", "reduced"))
 
@@ -168,7 +168,7 @@ class Bench:
         if window in sc.realignments:
             self.realign_word |= 1 << REALIGN_VALID_BIT
         # Block and carry as lor_align drives them. The engine takes only the
-        # block, so apply and later are random.
+        # block, so apply, later and undo are random.
         self.align_word = rng.randrange(1 << ALIGN_CARRY_BIT)
         for p in range(m.NUM_PAIRS):
             if m.align_blocked(window, p, sc.align_decisions):
