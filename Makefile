@@ -26,9 +26,12 @@ TOP_KEYS_b := random_closed_loop and (3 or 4) or switch_window or count_windows 
   or output_fill
 TOP_KEYS_c := pair_skew or quiet_after_drift or interrupts or self_check or held_history
 TOP_KEYS_d := modulo_wrap or steady_code or (align_slide and 4)
-TOP_KEYS_e := registers or resets or hold_search or startup_restart or reference_pair
-TOP_KEYS_g := cross_both_ways or two_backward or frozen_round_trip or skewed_swap or align_plus
-TOP_KEYS_h := path_length or blocked_edge or blocked_startup or acquired_after_refresh or (align_slide and 8)
+TOP_KEYS_e := registers or resets or hold_search or startup_restart or reference_pair \
+  or (align_slide and 26)
+TOP_KEYS_g := cross_both_ways or two_backward or frozen_round_trip or skewed_swap or align_plus \
+  or (align_slide and 18)
+TOP_KEYS_h := path_length or blocked_edge or blocked_startup or acquired_after_refresh \
+  or (align_slide and 8 and not 18)
 GROUP_top-a := dv/tests -k "$(TOP_KEYS_a)"
 GROUP_top-b := dv/tests -k "$(TOP_KEYS_b)"
 GROUP_top-c := dv/tests -k "$(TOP_KEYS_c)"

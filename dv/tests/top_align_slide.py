@@ -19,6 +19,9 @@ STATUS_EXPORT_READY = 1 << 4
 PAIRS = range(4)
 DFE_TAPS = 24
 GUARD = 8
+# A pair still at -1 must hold DFE tap 1 above the training level less an eighth,
+# or its return after a slide-back is due
+SLIDE_FLOOR = 2048 - (2048 >> 3)
 
 
 class TwoSampleSource(ChannelSource):
@@ -86,14 +89,20 @@ class AlignSlide(LorTest):
     """Every pair but the reference pair takes its larger sample as the cursor, moves
     by -1 in the FFE state and must decide the partner's symbols from ALIGN_DONE on."""
 
-    # Two-sample seed, LOR_SLIDE_SEED (pairs 2 and 3 slide back on seed 4, pairs 1 and 2
-    # on seed 8)
+    # Two-sample seed, LOR_SLIDE_SEED. Pairs 2 and 3 slide back on seed 4 and pairs 1
+    # and 2 on seed 8. On seed 18 pair 1 stalls at -1 with an MSE above 100,000, and on
+    # seed 26 pair 0 slides back and is still far from trained at ALIGN_DONE.
     seed = int(os.environ.get("LOR_SLIDE_SEED", "4"))
     data_windows = 1200
     limit = 20_000
 
     def configure(self, env):
         env.make_source = lambda run: TwoSampleSource(self.seed)
+
+    async def read_tap(self, pair, tap):
+        word = (await self.env.read(regmap.coef_address("dfe", pair, tap))).data
+        value = word - (1 << 32) if word >> 31 else word
+        return value >> GUARD
 
     async def body(self):
         env = self.env
@@ -111,6 +120,21 @@ class AlignSlide(LorTest):
         check(agc == two_sample.BENCH_AGC, f"AGC state from window {agc}, the model runs of "
               f"two_sample.py start it in window {two_sample.BENCH_AGC}")
 
+        # Alignment, DFE tap 1 and MSE of every pair once ALIGN_DONE is set
+        while watch.done is None:
+            check(env.run.model.window < self.limit,
+                  f"no ALIGN_DONE within {self.limit} windows")
+            await env.pins.cycles(3)
+        failures = []
+        align = regmap.align_of((await env.read("ALIGN")).data)
+        tap_one = [await self.read_tap(pair, 1) for pair in PAIRS]
+        mse = [(await env.read(f"MSE_{pair}")).data for pair in PAIRS]
+        self.results["ALIGN, DFE tap 1 and MSE at ALIGN_DONE"] = (align, tap_one, mse)
+        for pair in PAIRS:
+            if align[pair] == -1 and tap_one[pair] <= SLIDE_FLOOR:
+                failures.append(f"pair {pair} holds ALIGN -1 at ALIGN_DONE with DFE tap 1 at "
+                                f"{tap_one[pair]}, not above {SLIDE_FLOOR}")
+
         # The partner precodes with the DFE taps read through the coefficient window
         await wait_state(env, EXPORT, limit=self.limit)
         status = (await env.read("STATUS")).data
@@ -118,9 +142,7 @@ class AlignSlide(LorTest):
         taps = np.zeros((4, DFE_TAPS), dtype=np.int64)
         for pair in PAIRS:
             for tap in range(1, DFE_TAPS + 1):
-                word = (await env.read(regmap.coef_address("dfe", pair, tap))).data
-                value = word - (1 << 32) if word >> 31 else word
-                taps[pair, tap - 1] = value >> GUARD
+                taps[pair, tap - 1] = await self.read_tap(pair, tap)
         exported = env.run.model.export_dfe()
         check(np.array_equal(taps, exported), "DFE taps read in export differ from the model's")
         settings = env.run.model.cfg.settings()
@@ -154,7 +176,6 @@ class AlignSlide(LorTest):
         mse = [(await env.read(f"MSE_{pair}")).data for pair in PAIRS]
         self.results["gain at the end"] = gains
         self.results["MSE at the end"] = mse
-        failures = []
         summary = []
         for pair in PAIRS:
             training, trained = watch.shares(pair, TRAINING_MODE)
@@ -174,8 +195,7 @@ class AlignSlide(LorTest):
                     f"neighbouring symbol, at least {two_sample.LANE_MARGIN} times as many "
                     f"expected (the lane matches symbol offset {best:+d} best)")
         self.results["right in training, in data, best data offset, its share"] = summary
-        check(not failures, "lanes that do not follow the partner once ALIGN_DONE is set: "
-              + "; ".join(failures))
+        check(not failures, "from ALIGN_DONE on: " + "; ".join(failures))
 
 
 @cocotb.test()
