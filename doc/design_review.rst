@@ -716,19 +716,20 @@ a move, and overlapping blocks.
        the PCS. The check asks for -1 again, which is refused, and the
        export check and MSE alarm see a good pair.
      - High
-     - Fixed in the specification (Symbol alignment, Return after a
-       slide-back), in both models and in ``lor_align``. A pair at ``a_p = -1`` whose DFE tap
-       1 falls below 1792 returns to ``a_p = 0`` without a tap change and is
-       not moved again until a restart, and ``ALIGN_DONE`` waits in the DFE
-       state until ``h_p`` is 0, so a slide-back early in the DFE state
+     - Fixed in the specification (Symbol alignment, Return after a failed
+       move). A pair at ``a_p = -1`` whose DFE tap 1 falls below 1792, or
+       whose MSE stays high after the move (a stall), returns to
+       ``a_p = 0`` with the taps that the move dropped and is not moved
+       again until a restart, and ``ALIGN_DONE`` waits in the DFE state
+       until ``h_p`` is 0, so a pair whose move fails early in the DFE state
        still returns. The check asking for -1 again is not enough, because a
        slid-back pair's precursor often stays short of ``-L * MINUS`` until
-       the check stops
+       the check stops. The first form of the return changed only the depth
+       (see R7 below)
      - ``test_model_slide_back.py``, the two-sample case with ``LEVEL`` 0
-       (``dv/targets/README.rst``, Return after a slide-back),
-       ``align_starts.py``, ``test_align_slide`` (seed 8 passes, seed 4 is
-       expected to fail, README known issues) and the checker assertions
-       ``a_return_rule`` and ``a_returned_no_move``
+       (``dv/targets/README.rst``, Return after a failed move),
+       ``align_starts.py``, ``test_align_slide`` and the checker assertions
+       of ``lor_align``. Not run on the return with the saved taps
    * - R6-3
      - After a move by -1 the gain loop raises the gain by the ratio of the
        two samples within about 150 windows, while DFE tap 1 needs over
@@ -792,3 +793,75 @@ a move, and overlapping blocks.
      - Low
      - Not fixed. Listed in the README known issues.
      - None
+
+The return after a failed move
+------------------------------
+
+The return of R6-2 first changed only the deskew depth. A pair that slid
+back kept taps that had adapted on decisions fitting neither alignment and
+recovered very slowly, and a pair that stalled at ``a_p = -1`` with a large
+error and DFE tap 1 above 1792 was never caught. The return now also catches
+the stall and brings back the taps that the move dropped, saved at the move
+edge (specification, Symbol alignment, Return after a failed move). We
+worked the new rules through window by window as for R6: a return next to
+the first DFE window, the end of the DFE state and a restart, window writes
+and updates around its edge, a stall near the end of the gain following and
+a second return. No case was run for this. The cases that held are not
+listed here: writes carried from ``T_r + 1`` and ``T_r + 2`` and served one
+round later, updates read up to ``T_r`` landing before the edge, the follow
+write-back read in ``T_r``, a return dropped by a restart (its block and
+carry apply and ``z_p`` clears with ``a_p``), and a second return, which the
+block keeps out of ``T_r + 1`` and ``T_r + 2`` where ``a_p`` still reads -1.
+R6-1, R6-4 and R6-7 apply to a return as they do to a move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7-1
+     - A return decided in the window in which the condition of
+       ``ALIGN_DONE`` is first met is not in flight there. For example, in
+       the first DFE window every ``h_p`` is 0 and DFE tap 1 of a pair at
+       ``a_p = -1`` falls under 1792. ``ALIGN_DONE`` then reads 1 from
+       ``T_r + 1``, while ``ALIGN`` and the pair's taps change only at the
+       end of ``T_r + 2``, so software that reads ``ALIGN`` right after
+       ``ALIGN_DONE`` can read -1. The return that changed only the depth
+       set ``a_p`` in ``T_r + 1`` and had no such gap.
+     - Low
+     - Stated in the specification (Final choice, restart and retrain) and
+       the interface: ``ALIGN`` is final from the third window in which
+       ``ALIGN_DONE`` reads 1. To close the gap, a return would also count
+       as in flight in its decision window, one term in the next-state
+       logic of ``ALIGN_DONE``.
+     - None (not run)
+   * - R7-2
+     - A DFE state that ends within about 4,095 windows of a move by -1
+       (short phases, or a DFE phase that ends on convergence) leaves that
+       pair's ``h_p`` above 0, so ``ALIGN_DONE`` is not set in the DFE state
+       and a return can be decided in its last two windows. With the export
+       check passed or off, the return lands in the first two export
+       windows. The FFE and DFE taps then change after ``EXPORT_READY``, a
+       DFE burst read started on ``EXPORT_READY`` can straddle the change,
+       and a data-switch pulse sampled in those windows takes
+       ``a_p = -1``.
+     - Low
+     - Not fixed. Listed in the README known issues. The reset durations
+       keep the DFE state far longer than the gain following, and the export
+       check at the reset ``MSE_THRESH_DATA`` (1024) restarts the start-up
+       when the failing pair's error is above it. The fix belongs with that
+       of R5-4, an export that waits until no move or return is in flight.
+     - None
+   * - R7-3
+     - Software writes a precursor of a pair after its move by -1, and the
+       move fails later. The return restores the copy taken at the move
+       edge, so the write is lost although it completed.
+     - Low
+     - Stated in the specification (Return after a failed move). A window
+       write to a pair's FFE or DFE in training also meets the move itself,
+       which shifts or clears the taps.
+     - Document change

@@ -492,10 +492,16 @@ symbol one index later and takes one symbol off the pair's FIFO depth
 (``SKEW`` plus one minus the alignment), so a partner symbol reaches the PCS
 in the same window whatever alignment the pair takes, and the first precoded
 symbol still falls in window ``T_a + 32``. Alignment moves, and the returns
-of pairs that slide back after a move, happen only in training, before
-``STATUS.ALIGN_DONE`` is set, and each can repeat or skip one training symbol
-on its lane. ``ALIGN`` is final once ``ALIGN_DONE`` reads 1,
-which is always the case by the export state.
+of pairs whose move by -1 fails, happen only in training and can each repeat
+or skip one training symbol on its lane. A return is seen as a move of its
+pair by +1 that brings back the taps of the old alignment. For a move or
+return decided in window ``T``, ``ALIGN`` changes from window ``T + 3``, the
+pair's FFE and DFE window writes whose slots fall in ``T + 1`` or ``T + 2``
+are carried, and a read in ``T + 2`` returns the register before the change.
+``ALIGN`` is final from the third window in which ``STATUS.ALIGN_DONE`` reads
+1, because a return decided in the window before ``ALIGN_DONE`` is set still
+lands. ``ALIGN_DONE`` reads 1 from the fourth window of the export state at
+the latest.
 
 A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start
 high for exactly one window, the window in which that write takes effect
@@ -609,9 +615,10 @@ cycle and holds ``PREADY`` low until ``lor_lms`` answers. The access phase of
 a read lasts at most 17 cycles and that of a write at most 18. A write waits
 one round, and then lasts at most 30 cycles, when its slot falls next to an
 event that concerns its tap: a realignment in the master role for an echo or
-NEXT tap, or an alignment move of the tap's own pair for an FFE or DFE tap.
-No write waits twice. The specification's Coefficient window section derives
-these bounds and says which value a read returns and where a write lands.
+NEXT tap, or an alignment move or return of the tap's own pair for an FFE or
+DFE tap. No write waits twice. The specification's Coefficient window section
+derives these bounds and says which value a read returns and where a write
+lands.
 Plain registers keep zero wait states. An access completes with ``PSLVERR`` and without effect, and a
 read returns 0, in these cases:
 

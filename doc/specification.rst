@@ -289,7 +289,8 @@ The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
 ``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the
 reference loop has settled (below), ``LEVEL`` is 0 or ``MSE_p[T] < 2^LEVEL``,
 ``ALIGN_DONE`` is not held, the pair's return flag ``z_p`` is 0 (see Return
-after a slide-back) and ``T`` lies outside the block of a move of that pair.
+after a failed move) and ``T`` lies outside the block of a move or return of
+that pair.
 A dwell counter ``k_p`` (16 bits, reset 0) counts the consecutive
 active windows that ask for a direction:
 
@@ -386,12 +387,12 @@ Around the move the pair is handled as at a realignment:
   A symbol of that lane may therefore repeat or be skipped at the PCS, which
   carries no data in training.
 
-A check of another pair can decide during the block, since every move
-changes only its own pair's registers. For example, pair 1 decides in window
-``T_d`` and pair 2 in ``T_d + 4``, and software writes FFE tap 7 of both pairs
-with slots in ``T_d + 1``. The write to pair 2 is served in that slot. The
-write to pair 1 is carried to ``T_d + 5``, where the move of pair 2 lets it
-pass, so it waits one round and no more.
+A check of another pair can decide during the block, since every move and
+every return changes only its own pair's registers. For example, pair 1
+decides in window ``T_d`` and pair 2 in ``T_d + 4``, and software writes FFE
+tap 7 of both pairs with slots in ``T_d + 1``. The write to pair 2 is served
+in that slot. The write to pair 1 is carried to ``T_d + 5``, where the move
+of pair 2 lets it pass, so it waits one round and no more.
 
 After a move by -1 the main tap sees the smaller of the two pulse samples, so
 the gain loop raises the pair's gain, by 1.2 to 1.8 times within about 150
@@ -441,53 +442,108 @@ in short start-ups (``dv/targets/README.rst``, A rising gain after a move by
 at 7 of 7 start windows (3 of 7 without it), and the 1 m half-skew runs of
 seeds 1 to 3 pass their bounds.
 
-Return after a slide-back
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Return after a failed move
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A pair can still slide back after a move by -1, mostly when it moved with a
-large error (``LEVEL`` 0). Its slicer then decides on the old cursor again,
-so its lane would be a symbol late while ``ALIGN`` reads -1. The slide-back
-can come more than a thousand windows after the move, and the precursor of
-such a pair grows back slowly, so the check often does not ask for -1 again
-before it stops. We watch DFE tap 1 instead. On the new alignment the tap
-cancels the old cursor, which is the larger sample, so it starts at the
-training level (2048 stated) and grows with the gain. A pair that slides
-back drives the tap towards its old small value.
+A move by -1 can still fail, mostly when the pair moved with a large error
+(``LEVEL`` 0). Either the pair slides back, so that its slicer decides on the
+old cursor again and its lane would be a symbol late while ``ALIGN`` reads
+-1, or it stalls on the new alignment with an error that does not come down.
+By the time either shows, the pair's FFE and DFE have adapted for hundreds
+of windows on decisions that fit neither alignment. Setting only the deskew
+depth back would leave the pair on those taps, and it would recover very
+slowly. So the pair keeps copies of the registers that the move drops, and a
+failed move returns it to its old alignment with those copies. The other taps
+keep what the LMS engine has learned since the move, shifted back by one
+place, and the pair goes on training on its old alignment.
+
+At the move edge of every move by -1 of pair ``p`` the pair saves copies
+``s_k`` of the full registers that the move drops: FFE taps 0 to ``M - 1``
+(the precursors), FFE tap ``M + 1`` and DFE tap 24. Each copy is the register
+as it stands at that edge after every write-back that lands there, which is
+the value the move reads as ``c_k`` or ``b_k``. Only a return reads the
+copies. They need no reset or clear, because ``a_p`` reaches -1 only through
+a move by -1 that lands, and that move writes them.
 
 Let ``b_p`` be the stated value of DFE tap 1 of pair ``p`` held in window
-``T`` (``reg >> 8``). The pair returns in window ``T`` when
+``T`` (``reg >> 8``). The stall test uses two constants, the wait
+``G_stall = 512`` windows (``AlignStallWindows`` in ``lor_pkg``) and the MSE
+level ``2^S_stall`` with ``S_stall = 16`` (``AlignStallMseShift``), which is
+a quarter of the training level squared (``512^2 / 4``). The move of pair
+``p`` has failed in window ``T`` when
 
 * ``a_p[T] = -1``,
-* ``state[T]`` is FFE, NEXT or DFE (3 to 5) and ``ALIGN_DONE`` is not held,
-* ``T`` lies outside the block of a move of that pair,
-* ``b_p < 1792``, the training level less an eighth.
+* ``state[T]`` is FFE, NEXT or DFE (3 to 5) and ``ALIGN_DONE`` is not held
+  in window ``T``,
+* ``T`` lies outside the block of a move or return of that pair,
+* and either ``b_p < 1792``, the training level less an eighth (slide-back),
+  or ``0 < h_p[T] <= 4095 - G_stall`` and ``MSE_p[T] >= 2^S_stall`` (stall).
 
-A return sets ``a_p[T + 1] = 0``, ``h_p[T + 1] = 0`` (in place of the
-count-down), ``k_p[T + 1] = 0`` and the pair's return flag ``z_p[T + 1] = 1``
-(1 bit, reset 0). The check of the pair is not active in window ``T``, so it
-decides no move there. In window ``T`` itself the follow rule still acts on
-``h_p[T]``. A return never meets a move edge of the same pair, since the
-edge lies inside the block.
+Window ``T`` is then the return window ``T_r``. On the new alignment DFE tap 1
+cancels the old cursor, which is the larger sample, so it starts at the
+training level (2048 stated) and grows with the gain. A pair that slides back
+drives the tap towards its old small value. The slide-back can come more than
+a thousand windows after the move, and the precursor of such a pair grows
+back slowly, so we watch tap 1 rather than wait for the check. A pair that
+stalls keeps tap 1 above 1792, and only its error shows the failure. The
+follow counter ``h_p`` reads 4095 from the move edge on and counts down by
+one a window, so the stall test runs from ``G_stall`` windows after the move
+until the gain following ends. The wait keeps the test off while the pair
+is still settling after the move, when its error is large anyway.
 
-The return touches no tap, because the pair's taps already serve its old
-alignment, and the slicer goes on deciding exactly as before. Only the
-deskew depth changes, one place back, and the output side realigns the
-pair's FIFO as at every change of ``D_p`` (see Output side). No register of
-the pair changes, so there is no qualify block, no carry and no gap in the
-MSE average. Clearing ``h_p`` ends the gain following, which serves only the
-new alignment.
+The return is handled exactly as a move with ``delta = +1`` in its timing. It
+acts at the edge that ends window ``T_r + 2``, the lanes read the returned
+registers from window ``X = T_r + 3`` on, and ``a_p`` held from window ``X``
+is 0. The qualify block (``T_r + 1`` to ``T_r + 29``), the carry of the pair's
+FFE and DFE window writes whose slots fall in ``T_r + 1`` or ``T_r + 2``, the
+skip of the MSE average and the impulse counter and the realignment of the
+output FIFO are those of The move with ``T_d = T_r``. A read in window
+``T_r + 2`` returns the register before the return. With ``c_k`` the full FFE
+registers and ``b_k`` the full DFE registers of the pair at the return edge
+(after every write-back that lands there), the pair's registers from window
+``X`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - FFE tap ``k`` (``k != M``)
+     - DFE tap ``k``
+   * - Return
+     - ``s_k`` for ``k < M`` and ``k = M + 1``, ``c_{k-1}`` for ``k >= M + 2``
+     - ``b_{k+1}`` for ``k <= 23``, ``s_24`` for ``k = 24``
+
+The main tap keeps its 4096. On registers that did not adapt between the
+move and the return, the return is the exact inverse of the move by -1. It
+drops the taps that only the new alignment used (the new precursors, FFE tap
+15 and DFE tap 1, which cancelled the old cursor), and every tap that the
+two alignments share goes back one place with its updates. Note that a
+window write that lands on a saved tap between the two edges is lost,
+because the return restores the older copy.
+
+A return sets ``h_p[T_r + 1] = 0`` (in place of the count-down), which ends
+the gain following, ``k_p[T_r + 1] = 0`` and the pair's return flag
+``z_p[T_r + 1] = 1`` (1 bit, reset 0). The check of the pair is not active in
+window ``T_r``, so it decides no move there. In window ``T_r`` itself the
+follow rule still acts on ``h_p[T_r]``, and its write-back lands at the edge
+that ends ``T_r + 1``, before the return edge. The block keeps a second
+return from being decided in ``T_r + 1`` and ``T_r + 2``, where ``a_p`` still
+reads -1, and it keeps the return edge away from every move edge of the
+same pair.
 
 The check of a pair whose ``z_p`` is set is never active, so the pair keeps
-its old alignment until a start-up restart. Its precursor soon asks for -1
-again, and without the flag the pair would move and slide back once more.
-In the two-sample runs of ``dv/targets/README.rst`` the one second move slid
-back too, and the lost training time left that pair deciding only 96.9 % of
-its training symbols right. A move by +1 has no return, since it delays the whole trained filter
-and the pair decides as it did before.
+its old alignment until a start-up restart. The copies bring back the
+precursor that asked for the move, so without the flag the check would soon
+ask for -1 again and move the pair once more (figures:
+``dv/targets/README.rst``, Return after a failed move). A move by +1 has no
+return, since it delays the whole trained filter and the pair decides as it
+did before.
 
-Per pair the return needs one comparator on the stated tap 1, the flag
-``z_p`` and a term in the next-state logic of ``a_p``, ``h_p`` and ``k_p``.
-A run without a move by -1 never has ``a_p = -1``, so it is unchanged.
+Per pair the return needs the copies (5 FFE and 1 DFE registers of 22 bits),
+the comparator on the stated tap 1, the MSE comparator and the compare on
+``h_p``, the flag ``z_p``, a term in the next-state logic of ``a_p``, ``h_p``
+and ``k_p``, and the return's inputs on the register muxes of the FFE and
+DFE. A run without a move by -1 never has ``a_p = -1``, so it is unchanged.
 
 Final choice, restart and retrain
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -495,22 +551,29 @@ Final choice, restart and retrain
 ``STATUS.ALIGN_DONE`` is held in window ``T + 1`` when it is held in window
 ``T``, or when ``state[T]`` is from DFE to refresh (5 to 9), no move is in
 flight in window ``T`` (a move decided in ``T_d`` is in flight in windows
-``T_d + 1`` and ``T_d + 2``) and either ``state[T]`` is export or later (6
+``T_d + 1`` and ``T_d + 2``, and a return decided in ``T_r`` in windows
+``T_r + 1`` and ``T_r + 2``) and either ``state[T]`` is export or later (6
 to 9) or ``h_p[T] = 0`` for every pair. After a move by -1 it therefore
 waits in the DFE state until 4,095 windows after the move or until a return
-has cleared ``h_p``, so that a pair that slides back early in the DFE state
-still returns first. Without a move by -1 the wait never applies. No check
-and no return is active once it is set, so ``ALIGN`` is final while
-``ALIGN_DONE`` reads 1. A retrain keeps ``a_p``, ``z_p``, ``ALIGN_DONE`` and
-the coefficients, because the equalizer is already on its alignment.
+has cleared ``h_p``, so that a pair whose move fails early in the DFE state
+still returns first. Without a move by -1 the wait never applies.
+
+No check and no return is active once ``ALIGN_DONE`` is held. A return can
+still be decided in the window in which the condition above is first met
+(for example the first DFE window), because it is not in flight there. It
+then lands at the end of the second window in which ``ALIGN_DONE`` reads 1,
+so ``ALIGN`` is final from the third window in which ``ALIGN_DONE`` reads 1.
+A retrain keeps ``a_p``, ``z_p``, ``ALIGN_DONE`` and the coefficients,
+because the equalizer is already on its alignment.
 
 A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``z_p``, ``u`` and
 ``ALIGN_DONE`` at the edge that ends the restart window ``W``, so they read
 their reset values from window ``W + 1``. The coefficients are not moved back, since the clear round
-zeroes them. A move whose edge is the end of ``W`` or later (decided in
-``W - 2`` or later) is dropped, but its block and its carry still apply. A
-move needs the FFE state, which begins at least 20 windows after ``W`` (the
-19 windows of the AGC state after a restart and one echo window), so no move
+zeroes them. A move or return whose edge is the end of ``W`` or later
+(decided in ``W - 2`` or later) is dropped, but its block and its carry
+still apply. A move needs the FFE or NEXT state and a return the FFE, NEXT
+or DFE state, and the FFE state begins at least 20 windows after ``W`` (the
+19 windows of the AGC state after a restart and one echo window), so neither
 falls into the clear round.
 
 Slicer
@@ -573,7 +636,7 @@ errors are never impulses, because there the error is the whole residual. The ef
 ``T - 9``, and the clip block of the pair is zero, and the sequencer is not in
 quiet or refresh, and ``T`` lies outside the block of a realignment (see
 Adaptation around a realignment) and outside the block of an alignment move
-of the pair (see :ref:`symbol-alignment`).
+or return of the pair (see :ref:`symbol-alignment`).
 
 The clip block is a counter per pair: ``cb[T+1] = 24 + CLIP.HOLD`` when
 ``adc(T)`` is -1024 or 1023, else ``max(cb[T] - 1, 0)``. A clipped word sits
@@ -821,13 +884,17 @@ An event passes over only the taps whose registers it concerns:
    * - Alignment move of physical pair ``p``, decided in ``T_d``
      - The FFE and DFE taps of pair ``p``
      - ``T_d + 1`` and ``T_d + 2``
+   * - Return of physical pair ``p`` after a failed move, decided in ``T_r``
+     - The FFE and DFE taps of pair ``p``
+     - ``T_r + 1`` and ``T_r + 2``
 
 A write that waits ends by ``A + 29``. It never waits twice, because
-realignments are at least 19 windows apart and two moves of one pair at least
-30 (no check of the pair is active in the 29 windows of a move's block). An
-event of another kind or of another pair may fall on the later slot and passes
-the write by. Reads are served in the first slot as usual. Adaptation around a
-realignment and Symbol alignment give the reasons for the two events.
+realignments are at least 19 windows apart and two moves or returns of one
+pair at least 30 (neither a check nor a return of the pair is active in the
+29 windows of a move's or a return's block). An event of another kind or of
+another pair may fall on the later slot and passes the write by. Reads are
+served in the first slot as usual. Adaptation around a realignment and Symbol
+alignment give the reasons for these events.
 
 Reads
 ~~~~~
@@ -1542,7 +1609,8 @@ window). Before the first read, and whenever ``D_p`` of a pair changes, each
 pair realigns to its newest ``D_p + 1`` entries, so a change takes effect at
 once and symbols may repeat or be skipped at that point. For example a pair
 with ``SKEW`` 3 that moves by -1 goes from depth 4 to 5, and its next read
-repeats the symbol it read last. A pair that holds fewer than ``D_p + 1``
+repeats the symbol it read last. A return takes it back to depth 4, and its
+next read skips one symbol. A pair that holds fewer than ``D_p + 1``
 entries when its depth changes puts the output side back to aligning, as
 before the first read.
 
