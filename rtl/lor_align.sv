@@ -1,16 +1,15 @@
 // Per-pair symbol alignment
 //
 // Every pair other than the reference pair watches the stated value of its
-// FFE first precursor. Once the reference loop has settled and the pair's MSE
-// is under 2^LEVEL, a precursor that stays past the MINUS or PLUS level for
-// 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol (by -1
-// only with the precursor also the MINUS level below the first postcursor
-// tap). We send the move two windows after the decision, so that the FFE, the
-// DFE and the alignment status change at the same edge, and hold the pair's
-// qualify low for 29 windows from the decision. A pair moved by -1 whose DFE
-// tap 1 falls back under the training level less an eighth has slid back onto
-// its old cursor, so we return it to 0, leave every tap alone and keep its
-// check off until a restart.
+// FFE first precursor, and once the reference loop has settled and the pair's
+// MSE is under 2^LEVEL, a precursor that stays past the MINUS or PLUS level
+// for 2^DWELL windows of the FFE or NEXT state moves the pair by one symbol.
+// We send the move two windows after the decision, so that the FFE, the DFE
+// and the alignment status change at the same edge, and hold the pair's
+// qualify low for 29 windows from the decision. A pair moved by -1 that slides
+// back (DFE tap 1 under the training level less an eighth) or stalls (MSE
+// still high once the first 512 windows of gain following are over) returns
+// the same way with undo set, and its check stays off until a restart.
 module lor_align
   import lor_pkg::*;
 (
@@ -175,12 +174,26 @@ module lor_align
     end
   end
 
+  // Stall, a high MSE once the grace after the move is over
+  localparam logic [AlignFollowW-1:0] StallFollowLevel =
+      AlignFollowW'((1 << AlignFollowW) - 1 - AlignStallWindows);
+
+  logic [NumPairs-1:0][AlignFollowW-1:0] follow_q;
+  logic [NumPairs-1:0] stall;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      stall[p] = (follow_q[p] != '0) && (follow_q[p] <= StallFollowLevel) &&
+          ((mon_align_mse_i[p] >> AlignStallMseShift) != '0);
+    end
+  end
+
   // Dwell, decision and return
   logic [NumPairs-1:0][AlignDwellW-1:0] dwell_q;
   logic [NumPairs-1:0][BlockCountW-1:0] block_q;
   logic [NumPairs-1:0] active;
   logic [NumPairs-1:0] decide;
-  logic [NumPairs-1:0] back;
+  logic [NumPairs-1:0] fail;
   logic [NumPairs-1:0] returned_q;
   logic done_q;
   logic training;
@@ -192,9 +205,10 @@ module lor_align
   always_comb begin
     logic [AlignDwellW:0] dwell_next;
     for (int unsigned p = 0; p < NumPairs; p++) begin
-      back[p] = return_open && (align_q[p] == AlignMinus) && (block_q[p] == '0) && tap_low_q[p];
+      fail[p] = return_open && (align_q[p] == AlignMinus) && (block_q[p] == '0) &&
+          (tap_low_q[p] || stall[p]);
       active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) && training &&
-          settled && !done_q && (block_q[p] == '0) && !back[p] && !returned_q[p] &&
+          settled && !done_q && (block_q[p] == '0) && !fail[p] && !returned_q[p] &&
           ((cfg_i.align.level == '0) || ((mon_align_mse_i[p] >> cfg_i.align.level) == '0));
       dwell_next = {1'b0, dwell_q[p]} + 1'b1;
       decide[p] = active[p] && ask[p] &&
@@ -221,17 +235,17 @@ module lor_align
     if (!rst_ni) begin
       returned_q <= '0;
     end else if (window_load) begin
-      returned_q <= restart ? '0 : returned_q | back;
+      returned_q <= restart ? '0 : returned_q | fail;
     end
   end
 
-  // Block of every pair, which a restart does not stop
+  // Block of every pair, also for a return, which a restart does not stop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_q <= '0;
     end else if (window_load) begin
       for (int unsigned p = 0; p < NumPairs; p++) begin
-        if (decide[p]) begin
+        if (decide[p] || fail[p]) begin
           block_q[p] <= BlockCountW'(AlignBlockWindows);
         end else if (block_q[p] != '0) begin
           block_q[p] <= block_q[p] - 1'b1;
@@ -240,12 +254,14 @@ module lor_align
     end
   end
 
-  // Moves in flight
+  // Moves and returns in flight
   logic [NumPairs-1:0] decided_q;
   logic [NumPairs-1:0] decided_later_q;
+  logic [NumPairs-1:0] decided_undo_q;
   logic [NumPairs-1:0] pending_q;
   logic [NumPairs-1:0] apply_q;
   logic [NumPairs-1:0] apply_later_q;
+  logic [NumPairs-1:0] apply_undo_q;
   logic [NumPairs-1:0] apply;
   logic flight;
 
@@ -253,15 +269,19 @@ module lor_align
     if (!rst_ni) begin
       decided_q <= '0;
       decided_later_q <= '0;
+      decided_undo_q <= '0;
       pending_q <= '0;
       apply_q <= '0;
       apply_later_q <= '0;
+      apply_undo_q <= '0;
     end else if (window_load) begin
-      decided_q <= decide;
-      decided_later_q <= later;
+      decided_q <= decide | fail;
+      decided_later_q <= (decide & later) | fail;
+      decided_undo_q <= fail;
       pending_q <= decided_q;
       apply_q <= restart ? '0 : decided_q;
       apply_later_q <= decided_later_q;
+      apply_undo_q <= decided_undo_q;
     end
   end
 
@@ -270,7 +290,6 @@ module lor_align
   assign flight = |(decided_q | pending_q);
 
   // Gain following for 4095 windows after a move by -1, ended by a return
-  logic [NumPairs-1:0][AlignFollowW-1:0] follow_q;
   logic [NumPairs-1:0] following;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,7 +297,7 @@ module lor_align
       follow_q <= '0;
     end else if (window_load) begin
       for (int unsigned p = 0; p < NumPairs; p++) begin
-        if (restart || back[p]) begin
+        if (restart || fail[p]) begin
           follow_q[p] <= '0;
         end else if (apply[p] && !apply_later_q[p]) begin
           follow_q[p] <= '1;
@@ -306,12 +325,10 @@ module lor_align
         for (int unsigned p = 0; p < NumPairs; p++) begin
           if (apply[p]) begin
             align_q[p] <= apply_later_q[p] ? align_q[p] + 1'b1 : align_q[p] - 1'b1;
-          end else if (back[p]) begin
-            align_q[p] <= '0;
           end
         end
         // The DFE state also waits for the gain following, so that a pair
-        // sliding back there still returns before the choice is final
+        // failing there still returns before the choice is final
         if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && !flight &&
             ((seq_align_state_i >= SeqExport) || (following == '0))) begin
           done_q <= 1'b1;
@@ -329,7 +346,7 @@ module lor_align
     align_all_move_o.carry = flight;
     align_all_move_o.apply = apply;
     align_all_move_o.later = apply_later_q;
-    align_all_move_o.undo  = '0;
+    align_all_move_o.undo  = apply & apply_undo_q;
   end
 
   assign align_slc_follow_o = following;

@@ -10,10 +10,11 @@ module lor_align_chk
     input logic seq_align_restart_i,
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre_i,
     input logic [NumPairs-1:0][FfeW-1:0] ffe_align_post_i,
+    input logic [NumPairs-1:0][31:0] mon_align_mse_i,
     input logic [NumPairs-1:0][DfeW-1:0] slc_align_tap_i,
     input logic [NumPairs-1:0] decide,
     input logic [NumPairs-1:0] later,
-    input logic [NumPairs-1:0] back,
+    input logic [NumPairs-1:0] fail,
     input logic [NumPairs-1:0] returned_q,
     input align_status_t align_all_status_o,
     input align_move_t align_all_move_o,
@@ -86,7 +87,7 @@ module lor_align_chk
   // The check stops once the choice is final
   a_no_decision_done :
   assert property (@(posedge clk_i) disable iff (checks_off)
-      align_all_status_o.done |-> decide == '0 && back == '0);
+      align_all_status_o.done |-> decide == '0 && fail == '0);
 
   // In the DFE state the choice waits for the gain following of every pair
   a_done_waits_follow :
@@ -167,51 +168,10 @@ module lor_align_chk
 
     a_hold :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        window_load && !seq_align_restart_i && !align_all_move_o.apply[p] && !back[p] |=>
+        window_load && !seq_align_restart_i && !align_all_move_o.apply[p] |=>
         $stable(
         align_all_status_o.pair[p]
     ));
-
-    // A pair moved by -1 returns exactly when its tap 1 reads under the level
-    // outside its block, while the choice can still change
-    logic signed [DfeW-1:0] tap_read;
-    logic return_due;
-
-    assign tap_read = tap_read_q[p];
-    assign return_due = (align == -2'sd1) && !align_all_move_o.block[p] &&
-        !align_all_status_o.done && (seq_align_state_i inside {SeqFfe, SeqNext, SeqDfe}) &&
-        (int'(tap_read) < TapSlideLevel);
-
-    a_return_rule :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-        window_load |-> back[p] == return_due);
-
-    a_return_no_move :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-        back[p] |-> !decide[p] && !align_all_move_o.apply[p]);
-
-    a_return_clears :
-    assert property (@(posedge clk_i) disable iff (checks_off)
-        window_load && back[p] |=> align_all_status_o.pair[p] == '0 && !align_slc_follow_o[p]);
-
-    // A returned pair is not moved again until a restart
-    logic returned_seen_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        returned_seen_q <= 1'b0;
-      end else if (restart_edge) begin
-        returned_seen_q <= 1'b0;
-      end else if (window_load && back[p]) begin
-        returned_seen_q <= 1'b1;
-      end
-    end
-
-    a_returned_flag :
-    assert property (@(posedge clk_i) disable iff (checks_off) returned_q[p] == returned_seen_q);
-
-    a_returned_no_move :
-    assert property (@(posedge clk_i) disable iff (checks_off) returned_seen_q |-> !decide[p]);
 
     // Gain following, 4095 windows from the edge of a move by -1
     logic [11:0] follow_left_q;
@@ -220,7 +180,7 @@ module lor_align_chk
       if (!rst_ni) begin
         follow_left_q <= '0;
       end else if (window_load) begin
-        if (seq_align_restart_i || back[p]) begin
+        if (seq_align_restart_i || fail[p]) begin
           follow_left_q <= '0;
         end else if (align_all_move_o.apply[p] && !align_all_move_o.later[p]) begin
           follow_left_q <= 12'd4095;
@@ -233,6 +193,80 @@ module lor_align_chk
     a_follow_windows :
     assert property (@(posedge clk_i) disable iff (checks_off)
         align_slc_follow_o[p] == (follow_left_q != '0));
+
+    // A pair moved by -1 returns exactly when its tap 1 reads under the level
+    // or it stalls after the grace, outside its block, while the choice can
+    // still change
+    logic signed [DfeW-1:0] tap_read;
+    logic stall_due;
+    logic return_due;
+
+    assign tap_read = tap_read_q[p];
+    assign stall_due = (follow_left_q != '0) &&
+        (32'(follow_left_q) <= 4095 - AlignStallWindows) &&
+        (64'(mon_align_mse_i[p]) >= (64'(1) << AlignStallMseShift));
+    assign return_due = (align == -2'sd1) && !align_all_move_o.block[p] &&
+        !align_all_status_o.done && (seq_align_state_i inside {SeqFfe, SeqNext, SeqDfe}) &&
+        ((int'(tap_read) < TapSlideLevel) || stall_due);
+
+    a_return_rule :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load |-> fail[p] == return_due);
+
+    a_return_no_move :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        fail[p] |-> !decide[p] && !align_all_move_o.apply[p] && !align_all_move_o.block[p]);
+
+    a_return_clears :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load && fail[p] && !seq_align_restart_i |=>
+        align_all_status_o.pair[p] == AlignW'(-1) && align_all_move_o.block[p] &&
+        !align_slc_follow_o[p]);
+
+    // A return acts two windows after its decision with later and undo set,
+    // unless a restart drops it
+    logic [1:0] fail_age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fail_age_q <= '0;
+      end else if (window_load) begin
+        fail_age_q <= {fail_age_q[0] && !seq_align_restart_i, fail[p]};
+      end
+    end
+
+    a_undo_applies :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        align_all_move_o.undo[p] |-> align_all_move_o.apply[p] && align_all_move_o.later[p] &&
+        (align == -2'sd1));
+
+    a_undo_timing :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        align_all_move_o.undo[p] == (fail_age_q[1] && !seq_align_restart_i));
+
+    a_undo_step :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        window_load && align_all_move_o.undo[p] |=> align_all_status_o.pair[p] == '0);
+
+    // A returned pair is not moved again until a restart
+    logic returned_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        returned_seen_q <= 1'b0;
+      end else if (restart_edge) begin
+        returned_seen_q <= 1'b0;
+      end else if (window_load && fail[p]) begin
+        returned_seen_q <= 1'b1;
+      end
+    end
+
+    a_returned_flag :
+    assert property (@(posedge clk_i) disable iff (checks_off) returned_q[p] == returned_seen_q);
+
+    a_returned_no_move :
+    assert property (@(posedge clk_i) disable iff (checks_off) returned_seen_q |-> !decide[p]);
+
   end
 
 endmodule

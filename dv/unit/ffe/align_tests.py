@@ -23,6 +23,10 @@ FOLLOW_WINDOWS = 4095
 # Stated DFE tap 1 under the training level (512 soft units, 2048 stated) less
 # an eighth shows a slide-back after a move by -1
 RETURN_LEVEL = 2048 - 2048 // 8
+# A pair at -1 also fails when its MSE is still at least 2^16 once the first
+# 512 of its 4095 follow windows are over
+STALL_WINDOWS = 512
+STALL_MSE = 1 << 16
 # FFE taps 0-4, 5-9 and 10-15 are read in slots 0, 1 and 2
 CLASS_TAPS = (5, 5, 6)
 MAIN_TAP = 4
@@ -64,7 +68,7 @@ class AlignModel:
         self.follow = [0] * PAIRS
         self.returned = [False] * PAIRS
         self.settle = 0
-        # Each move is [decided window, pair, step, dropped]
+        # Each move or return is [decided window, pair, step, dropped, return]
         self.moves = []
 
     def block(self, pair, T):
@@ -78,10 +82,19 @@ class AlignModel:
         restart held in T drops it."""
         if restart:
             return 0
-        for decided, move_pair, step, dropped in self.moves:
+        for decided, move_pair, step, dropped, _ in self.moves:
             if move_pair == pair and decided + APPLY_DELAY == T and not dropped:
                 return step
         return 0
+
+    def undo(self, pair, T, restart):
+        """A return of `pair` acts at the edge ending T."""
+        return self.apply(pair, T, restart) != 0 and any(
+            m[1] == pair and m[0] + APPLY_DELAY == T and m[4] for m in self.moves)
+
+    def stalled(self, p, w):
+        return (0 < self.follow[p] <= FOLLOW_WINDOWS - STALL_WINDOWS
+                and w["mse"][p] >= STALL_MSE)
 
     def step(self, T, w):
         """Values held in window T + 1 from the inputs held in window T."""
@@ -92,19 +105,31 @@ class AlignModel:
             settled = w["freq_locked"] and self.settle >= SETTLE_UNIT * ctrl["settle"]
         decided = []
         events = []
-        # Return after a slide-back, on DFE tap 1 held in window T
-        returning = [self.align[p] == -1 and STATE_FFE <= w["state"] <= STATE_DFE
-                     and not self.done and not self.block(p, T) and w["tap"][p] < RETURN_LEVEL
+        # Failed move by -1, a slide-back on DFE tap 1 or a stall, held in window T
+        open_to_fail = [self.align[p] == -1 and STATE_FFE <= w["state"] <= STATE_DFE
+                        and not self.done and not self.block(p, T) for p in range(PAIRS)]
+        returning = [open_to_fail[p] and (w["tap"][p] < RETURN_LEVEL or self.stalled(p, w))
                      for p in range(PAIRS)]
         for p in range(PAIRS):
-            if (self.align[p] == -1 and not self.done and not self.block(p, T)
-                    and STATE_FFE <= w["state"] <= STATE_DFE):
+            if open_to_fail[p]:
                 if w["tap"][p] == RETURN_LEVEL - 1:
                     events.append("return_edge")
                 elif w["tap"][p] == RETURN_LEVEL:
                     events.append("return_edge_kept")
+                if w["tap"][p] >= RETURN_LEVEL:
+                    if self.stalled(p, w):
+                        events.append("stall_return")
+                    elif (self.follow[p] == FOLLOW_WINDOWS - STALL_WINDOWS + 1
+                          and w["mse"][p] >= STALL_MSE):
+                        events.append("stall_grace")
+                    elif self.follow[p] and w["mse"][p] == STALL_MSE - 1:
+                        events.append("stall_mse_under")
+            elif (self.align[p] == -1 and self.done and STATE_FFE <= w["state"] <= STATE_DFE
+                  and (w["tap"][p] < RETURN_LEVEL or self.stalled(p, w))):
+                events.append("return_done")
             if returning[p]:
                 events.append(f"return_{'dfe' if w['state'] == STATE_DFE else 'check'}")
+                decided.append([T, p, 1, False, True])
         for p in range(PAIRS):
             quiet = ctrl["level"] == 0 or w["mse"][p] < 1 << ctrl["level"]
             if not quiet and ctrl["enable"] and w["state"] in (STATE_FFE, STATE_NEXT):
@@ -127,7 +152,7 @@ class AlignModel:
                 self.count[p] = 0
             elif self.count[p] + 1 >= 1 << ctrl["dwell"]:
                 self.count[p] = 0
-                decided.append([T, p, delta, False])
+                decided.append([T, p, delta, False, False])
                 events.append(f"decide_{'up' if delta > 0 else 'down'}")
             else:
                 self.count[p] = min(self.count[p] + 1, COUNT_MAX)
@@ -162,9 +187,8 @@ class AlignModel:
             step = self.apply(p, T, w["restart"])
             if step:
                 self.align[p] += step
-                events.append("applied")
+                events.append("undone" if self.undo(p, T, w["restart"]) else "applied")
             if returning[p]:
-                self.align[p] = 0
                 self.follow[p] = 0
                 self.returned[p] = True
             elif step < 0:
@@ -176,7 +200,7 @@ class AlignModel:
             for m in self.moves:
                 if m[0] >= T - APPLY_DELAY and not m[3]:
                     m[3] = True
-                    events.append("dropped")
+                    events.append("return_dropped" if m[4] else "dropped")
             self.align = [0] * PAIRS
             self.done = False
             self.count = [0] * PAIRS
@@ -191,10 +215,13 @@ class Stimulus:
     """Sequencer walk with restarts, loop flags and precursors that sit past
     the levels for stretches."""
 
-    def __init__(self, rng, post_rng, tap_rng):
+    def __init__(self, rng, post_rng, tap_rng, stall_rng):
         self.rng = rng
         self.post_rng = post_rng
         self.tap_rng = tap_rng
+        self.stall_rng = stall_rng
+        self.stall_mode = [None] * PAIRS
+        self.stall_left = [0] * PAIRS
         self.state = STATE_IDLE
         self.left = 3
         self.restart_next = False
@@ -270,12 +297,25 @@ class Stimulus:
         low, high = -(1 << (DFE_W - 1)), (1 << (DFE_W - 1)) - 1
         if self.tap_left[p] == 0:
             self.tap_left[p] = rng.randrange(1, 400)
+            # Long stretches above the level let a pair reach the end of the stall grace
             self.tap_mode[p] = rng.choice([
-                2048, 2048, 3300, RETURN_LEVEL, RETURN_LEVEL, RETURN_LEVEL - 1,
-                RETURN_LEVEL - 1, rng.randrange(0, RETURN_LEVEL), low, high, None])
+                2048, 2048, 2048, 2048, 3300, 3300, RETURN_LEVEL, RETURN_LEVEL,
+                RETURN_LEVEL - 1, RETURN_LEVEL - 1, rng.randrange(0, RETURN_LEVEL), low, high,
+                None])
         self.tap_left[p] -= 1
         mode = self.tap_mode[p]
         return rng.randrange(low, high + 1) if mode is None else mode
+
+    def stall_mse(self, p, mse):
+        """MSE in the DFE state, often raised to the stall level or just under it.
+        The check is off there, so the MSE gate of the other cases is not touched."""
+        rng = self.stall_rng
+        if self.stall_left[p] == 0:
+            self.stall_left[p] = rng.randrange(1, 100)
+            self.stall_mode[p] = rng.choice([None, None, STALL_MSE, STALL_MSE - 1,
+                                             rng.randrange(STALL_MSE, 1 << 32)])
+        self.stall_left[p] -= 1
+        return mse if self.stall_mode[p] is None else self.stall_mode[p]
 
     def window(self):
         rng = self.rng
@@ -322,6 +362,9 @@ class Stimulus:
         if self.state in (STATE_IDLE, STATE_AGC) and rng.random() < 0.05:
             self.ref_pair = rng.randrange(PAIRS)
         pre = [self.pre_value(p) for p in range(PAIRS)]
+        mse = list(self.mse)
+        if self.state == STATE_DFE:
+            mse = [self.stall_mse(p, mse[p]) for p in range(PAIRS)]
         return {
             "ctrl": dict(self.ctrl),
             "state": self.state,
@@ -334,7 +377,7 @@ class Stimulus:
             "pre": pre,
             "post": [self.post_value(p, pre[p]) for p in range(PAIRS)],
             "tap": [self.tap_value(p) for p in range(PAIRS)],
-            "mse": list(self.mse),
+            "mse": mse,
         }
 
 
@@ -387,6 +430,7 @@ async def drive_window(dut, T, w, model, rng, post_rng, tap_rng):
         block = int(dut.block_o.value)
         apply = int(dut.apply_o.value)
         later = int(dut.later_o.value)
+        undo = int(dut.undo_o.value)
         for p in range(PAIRS):
             expected = model.block(p, T)
             assert (block >> p) & 1 == int(expected), (
@@ -397,6 +441,9 @@ async def drive_window(dut, T, w, model, rng, post_rng, tap_rng):
             if step:
                 assert (later >> p) & 1 == int(step > 0), (
                     f"window {T} pair {p}: later {(later >> p) & 1}, step {step}")
+            expected = model.undo(p, T, w["restart"])
+            assert (undo >> p) & 1 == int(expected), (
+                f"window {T} pair {p}: undo {(undo >> p) & 1}, expected {int(expected)}")
         assert int(dut.carry_o.value) == int(model.carry(T)), (
             f"window {T}: carry {int(dut.carry_o.value)}, expected {int(model.carry(T))}")
         follow = int(dut.follow_o.value)
@@ -413,8 +460,10 @@ async def random_training(dut):
     post_rng = random.Random(12)
     # So do the DFE taps
     tap_rng = random.Random(13)
+    # And the MSE of the DFE state
+    stall_rng = random.Random(14)
     model = AlignModel()
-    stimulus = Stimulus(rng, post_rng, tap_rng)
+    stimulus = Stimulus(rng, post_rng, tap_rng, stall_rng)
     counts = {}
 
     await reset_then_clock(dut, INPUTS)
@@ -434,7 +483,8 @@ async def random_training(dut):
     for key in ["decide_up", "decide_down", "applied", "dropped", "done", "restart",
                 "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate",
                 "post_refused", "post_equal", "return_check", "return_dfe", "return_edge",
-                "return_edge_kept", "done_waits", "returned_held"]:
+                "return_edge_kept", "done_waits", "returned_held", "undone", "stall_return",
+                "stall_mse_under"]:
         assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
 
 
@@ -486,11 +536,33 @@ async def postcursor_cases(dut):
             f"precursor {pre}, postcursor {post}: alignment {seen}, expected {expected}")
 
 
-# Pair 1 asks for -1 in windows 0 to 3 (DWELL 2), decides in window 3 and holds
-# a_p = -1 and the follow flag from window 6. Its block ends with window 32. From
-# window 33 its DFE tap 1 reads `tap` and the state is `state`. Each case gives
-# a_p, the follow flag and ALIGN_DONE held in window 40. From window 34 the
-# precursor asks for -1 again, which would move a pair at a_p = 0 from window 40.
+def moved_window(T, pair, state, tap, mse, restart=0):
+    """Pair 1 asks for -1 in windows 0 to 3 (DWELL 2) and moves at the edge
+    ending window 5, so a_p = -1 and h_p = 4095 are held from window 6."""
+    return {"ctrl": {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0},
+            "state": state, "restart": restart, "role_master": 1, "acquired": 1,
+            "freq_locked": 1, "loop_ted": 1, "ref_pair": 0,
+            "pre": [-2000 if p == pair and (T < 4 or T >= 34) else 0 for p in range(PAIRS)],
+            "post": [-464 if p == pair and (T < 4 or T >= 34) else 0 for p in range(PAIRS)],
+            "tap": [tap if p == pair else 2048 for p in range(PAIRS)],
+            "mse": [mse if p == pair else 0 for p in range(PAIRS)]}
+
+
+async def start_cases(dut):
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+
+
+def pair_bits(signal, pair):
+    return (int(signal.value) >> pair) & 1
+
+
+# The block of the move ends with window 32. From window 33 DFE tap 1 of pair 1
+# reads `tap` and the state is `state`. Each case gives a_p, the follow flag
+# and ALIGN_DONE held in window 40. From window 34 the precursor asks for -1
+# again, which would move a pair at a_p = 0 from window 40. A return decided
+# in window 33 holds apply, later and undo in window 35 and a_p = 0 from 36.
 RETURN_CASES = [
     (RETURN_LEVEL - 1, STATE_FFE, 0, 0, 0),
     (RETURN_LEVEL, STATE_FFE, -1, 1, 0),
@@ -504,32 +576,121 @@ RETURN_CASES = [
 @cocotb.test()
 async def return_cases(dut):
     rng = random.Random(6)
-    for name in INPUTS:
-        getattr(dut, name).value = 0
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+    await start_cases(dut)
     pair = 1
-    ctrl = {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0}
     for tap, state, align, follow, done in RETURN_CASES:
         await reset_case(dut)
         model = AlignModel()
         events = []
         trace = []
+        undo = []
         for T in range(41):
             late = T >= 33
-            w = {"ctrl": ctrl, "state": state if late else STATE_FFE, "restart": 0,
-                 "role_master": 1, "acquired": 1, "freq_locked": 1, "loop_ted": 1,
-                 "ref_pair": 0,
-                 "pre": [-2000 if p == pair and (T < 4 or T >= 34) else 0 for p in range(PAIRS)],
-                 "post": [-464 if p == pair and (T < 4 or T >= 34) else 0 for p in range(PAIRS)],
-                 "tap": [tap if p == pair and late else 2048 for p in range(PAIRS)],
-                 "mse": [0] * PAIRS}
+            w = moved_window(T, pair, state if late else STATE_FFE, tap if late else 2048, 0)
             events += await drive_window(dut, T, w, model, rng, rng, rng)
             trace.append(to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W))
-        seen = (trace[-1], (int(dut.follow_o.value) >> pair) & 1, int(dut.align_done_o.value))
+            undo.append(pair_bits(dut.undo_o, pair))
+        seen = (trace[-1], pair_bits(dut.follow_o, pair), int(dut.align_done_o.value))
         dut._log.info("tap %d, state %d: a_p, follow, done %s, events %s", tap, state, seen,
                       sorted(set(events)))
-        assert trace[5] == 0 and all(a == -1 for a in trace[6:34]), (
+        assert trace[5] == 0 and all(a == -1 for a in trace[6:36]), (
             f"tap {tap}, state {state}: alignment by window {trace}")
         assert seen == (align, follow, done), (
             f"tap {tap}, state {state}: a_p, follow and ALIGN_DONE {seen} in window 40, "
             f"{(align, follow, done)} expected")
+        returned = align == 0
+        assert undo == [int(returned and T == 35) for T in range(41)], (
+            f"tap {tap}, state {state}: undo by window {undo}")
+
+
+# From window 33 pair 1 holds DFE tap 1 `tap` and MSE `mse` in state `state`,
+# with a retrain into the FFE state from window 40 when `retrain` is set. Its
+# follow counter reads 4101 - T, so the grace of 512 windows ends with window
+# 517 and a stall is decided in window 518 at the earliest. Each case gives
+# the return window or None and ALIGN_DONE held in window 530.
+STALL_CASES = [
+    (2048, STALL_MSE, STATE_FFE, False, 518, 0),
+    (2048, STALL_MSE - 1, STATE_FFE, False, None, 0),
+    (3300, (1 << 32) - 1, STATE_NEXT, False, 518, 0),
+    (2048, STALL_MSE, STATE_DFE, False, 518, 1),
+    (2048, STALL_MSE, STATE_EXPORT, True, None, 1),
+    (RETURN_LEVEL - 1, STALL_MSE, STATE_EXPORT, True, None, 1),
+]
+
+
+@cocotb.test()
+async def stall_cases(dut):
+    rng = random.Random(7)
+    await start_cases(dut)
+    pair = 1
+    windows = 531
+    for tap, mse, state, retrain, decided, done in STALL_CASES:
+        await reset_case(dut)
+        model = AlignModel()
+        events = []
+        trace = []
+        undo = []
+        for T in range(windows):
+            if T < 33:
+                w = moved_window(T, pair, STATE_FFE, 2048, 0)
+            else:
+                late_state = STATE_FFE if retrain and T >= 40 else state
+                w = moved_window(T, pair, late_state, tap, mse)
+            events += await drive_window(dut, T, w, model, rng, rng, rng)
+            trace.append(to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W))
+            undo.append(pair_bits(dut.undo_o, pair))
+        dut._log.info("tap %d, MSE %d, state %d, retrain %s: events %s", tap, mse, state,
+                      retrain, sorted(set(events)))
+        name = f"tap {tap}, MSE {mse}, state {state}, retrain {retrain}"
+        last = windows if decided is None else decided + 3
+        assert all(a == -1 for a in trace[6:last]), f"{name}: a_p -1 ends early"
+        assert all(a == 0 for a in trace[last:]), f"{name}: a_p from window {last} {trace[last:]}"
+        expected = [int(decided is not None and T == decided + 2) for T in range(windows)]
+        assert undo == expected, f"{name}: undo in windows {[T for T in range(windows) if undo[T]]}"
+        assert int(dut.align_done_o.value) == done, f"{name}: ALIGN_DONE {done} expected"
+        if decided is not None:
+            assert pair_bits(dut.follow_o, pair) == 0, f"{name}: follow still set"
+        if retrain:
+            assert "return_done" in events, f"{name}: the return was not tried with ALIGN_DONE"
+
+
+# A slide-back return decided in window 33 acts at the edge ending 35. A
+# start-up restart held in `restart` drops it when that edge ends the restart
+# window or comes later, and its block still runs to window 62 (the move's
+# block ran from window 4 to 32).
+RESTART_CASES = [(34, False), (35, False), (36, True)]
+
+
+@cocotb.test()
+async def restart_cases(dut):
+    rng = random.Random(8)
+    await start_cases(dut)
+    pair = 1
+    for restart, applied in RESTART_CASES:
+        await reset_case(dut)
+        model = AlignModel()
+        events = []
+        trace = []
+        undo = []
+        block = []
+        for T in range(70):
+            if T < 33:
+                w = moved_window(T, pair, STATE_FFE, 2048, 0)
+            elif T < restart:
+                w = moved_window(T, pair, STATE_FFE, RETURN_LEVEL - 1, 0)
+            else:
+                w = moved_window(T, pair, STATE_AGC, RETURN_LEVEL - 1, 0, int(T == restart))
+            events += await drive_window(dut, T, w, model, rng, rng, rng)
+            trace.append(to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W))
+            undo.append(pair_bits(dut.undo_o, pair))
+            block.append(pair_bits(dut.block_o, pair))
+        dut._log.info("restart in window %d: events %s", restart, sorted(set(events)))
+        assert undo == [int(applied and T == 35) for T in range(70)], (
+            f"restart {restart}: undo in windows {[T for T in range(70) if undo[T]]}")
+        assert ("return_dropped" in events) != applied, f"restart {restart}: events {events}"
+        # The restart clears a_p at the edge ending its window, the return at the one ending 35
+        cleared = min(restart, 35) + 1
+        assert all(a == -1 for a in trace[6:cleared]) and all(a == 0 for a in trace[cleared:]), (
+            f"restart {restart}: alignment by window {trace}")
+        assert block == [int(4 <= T <= 32 or 34 <= T <= 62) for T in range(70)], (
+            f"restart {restart}: block by window {block}")

@@ -26,6 +26,7 @@ module tb_align
     output logic carry_o,
     output logic [NumPairs-1:0] apply_o,
     output logic [NumPairs-1:0] later_o,
+    output logic [NumPairs-1:0] undo_o,
     output logic [NumPairs-1:0] follow_o
 );
 
@@ -79,5 +80,6 @@ module tb_align
   assign carry_o = move.carry;
   assign apply_o = move.apply;
   assign later_o = move.later;
+  assign undo_o = move.undo;
 
 endmodule
