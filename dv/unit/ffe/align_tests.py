@@ -299,7 +299,7 @@ class Stimulus:
             self.tap_left[p] = rng.randrange(1, 400)
             # Long stretches above the level let a pair reach the end of the stall grace
             self.tap_mode[p] = rng.choice([
-                2048, 2048, 2048, 2048, 3300, 3300, RETURN_LEVEL, RETURN_LEVEL,
+                2048, 2048, 2048, 2048, 2048, 2048, 3300, 3300, 3300, RETURN_LEVEL, RETURN_LEVEL,
                 RETURN_LEVEL - 1, RETURN_LEVEL - 1, rng.randrange(0, RETURN_LEVEL), low, high,
                 None])
         self.tap_left[p] -= 1
@@ -307,8 +307,7 @@ class Stimulus:
         return rng.randrange(low, high + 1) if mode is None else mode
 
     def stall_mse(self, p, mse):
-        """MSE in the DFE state, often raised to the stall level or just under it.
-        The check is off there, so the MSE gate of the other cases is not touched."""
+        """MSE of the training states, often raised to the stall level or just under it."""
         rng = self.stall_rng
         if self.stall_left[p] == 0:
             self.stall_left[p] = rng.randrange(1, 100)
@@ -333,8 +332,8 @@ class Stimulus:
                          STATE_EXPORT: STATE_DATA, STATE_DATA: STATE_QUIET,
                          STATE_QUIET: STATE_REFRESH, STATE_REFRESH: STATE_DATA}
                 self.state = order[self.state]
-                # The DFE state runs long enough for a pair to slide back there
-                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300), STATE_DFE: (2, 300)}
+                # The DFE state runs long enough for a pair to slide back or stall there
+                lengths = {STATE_FFE: (150, 700), STATE_NEXT: (50, 300), STATE_DFE: (2, 500)}
                 low, high = lengths.get(self.state, (2, 12))
                 self.left = rng.randrange(low, high)
                 if self.state == STATE_DATA and rng.random() < 0.5:
@@ -363,7 +362,7 @@ class Stimulus:
             self.ref_pair = rng.randrange(PAIRS)
         pre = [self.pre_value(p) for p in range(PAIRS)]
         mse = list(self.mse)
-        if self.state == STATE_DFE:
+        if STATE_FFE <= self.state <= STATE_DFE:
             mse = [self.stall_mse(p, mse[p]) for p in range(PAIRS)]
         return {
             "ctrl": dict(self.ctrl),
@@ -460,7 +459,7 @@ async def random_training(dut):
     post_rng = random.Random(12)
     # So do the DFE taps
     tap_rng = random.Random(13)
-    # And the MSE of the DFE state
+    # And the MSE near the stall level
     stall_rng = random.Random(14)
     model = AlignModel()
     stimulus = Stimulus(rng, post_rng, tap_rng, stall_rng)
