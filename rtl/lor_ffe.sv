@@ -32,6 +32,7 @@ module lor_ffe
         .ted_ffe_backward_i(ted_ffe_realign_i.valid && !ted_ffe_realign_i.forward),
         .align_ffe_apply_i(align_ffe_move_i.apply[p]),
         .align_ffe_later_i(align_ffe_move_i.later[p]),
+        .align_ffe_undo_i(align_ffe_move_i.undo[p]),
         .rxf_ffe_x_s6_i(rxf_ffe_x_s6_i[p]),
         .ffe_all_soft_s8_o(ffe_all_soft_s8_o[p]),
         .ffe_lms_xline_s6_o(ffe_lms_xline_s6_o[p]),

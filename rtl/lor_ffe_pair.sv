@@ -6,7 +6,8 @@
 // resolve y(n) in slot 1 of the next window, so the rounded soft value is
 // loaded at the window edge two windows after the input. After a backward
 // realignment the delay line closes the skipped symbol behind the main tap.
-// An alignment move shifts the adapted registers by one tap at a window edge.
+// An alignment move shifts the adapted registers by one tap at a window edge,
+// and a return after a failed move by -1 restores the taps that move dropped.
 module lor_ffe_pair
   import lor_pkg::*;
 (
@@ -20,6 +21,7 @@ module lor_ffe_pair
     input  logic                                     ted_ffe_backward_i,
     input  logic                                     align_ffe_apply_i,
     input  logic                                     align_ffe_later_i,
+    input  logic                                     align_ffe_undo_i,
     input  logic      [      FfeInW-1:0]             rxf_ffe_x_s6_i,
     output logic      [       SoftW-1:0]             ffe_all_soft_s8_o,
     output logic      [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
@@ -141,10 +143,7 @@ module lor_ffe_pair
   logic [FfeTaps-1:0][FfeRegW-1:0] coef_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [FfeTaps-1:0][FfeRegW-1:0] coef;
-  // The first precursor never feeds a move, because the main tap keeps its value
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [FfeTaps-1:0][FfeRegW-1:0] coef_written;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The write goes to the tap read one window earlier
   logic [PhaseW-1:0] write_phase;
@@ -172,8 +171,14 @@ module lor_ffe_pair
 
   // Coefficient registers
   logic move;
+  logic move_earlier;
+  logic select_later;
+  logic select_return;
 
   assign move = align_ffe_apply_i && tb_i.win_edge;
+  assign move_earlier = move && !align_ffe_later_i;
+  assign select_later = align_ffe_later_i && !align_ffe_undo_i;
+  assign select_return = align_ffe_later_i && align_ffe_undo_i;
 
   // A move takes every register from its neighbour after the write-back that
   // lands at the same edge, so coef_written is the set the move starts from.
@@ -191,11 +196,27 @@ module lor_ffe_pair
       assign pinned = (k == FfePreTap) && cfg_ffe_ref_pair_i;
 
       // One tap later keeps the filter whole, so the old main value lands in
-      // tap M + 1. One tap earlier clears the precursors.
-      if (k == 0) begin : g_first
-        assign coef_moved = '0;
-      end else if (k < FfeMainTap) begin : g_pre
-        assign coef_moved = align_ffe_later_i ? coef_written[k-1] : '0;
+      // tap M + 1. One tap earlier clears the precursors and drops tap M + 1,
+      // and we keep what it drops for a return, which puts it back.
+      if (k < FfeMainTap || k == FfeMainTap + 1) begin : g_saved
+        logic [FfeRegW-1:0] saved_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            saved_q <= '0;
+          end else if (move_earlier) begin
+            saved_q <= coef_written[k];
+          end
+        end
+
+        if (k == 0) begin : g_first
+          assign coef_moved = select_return ? saved_q : '0;
+        end else if (k < FfeMainTap) begin : g_pre
+          assign coef_moved = select_later ? coef_written[k-1] : select_return ? saved_q : '0;
+        end else begin : g_first_post
+          assign coef_moved = select_later ? coef_written[k-1] :
+              select_return ? saved_q : coef_written[k+1];
+        end
       end else if (k < FfeTaps - 1) begin : g_post
         assign coef_moved = align_ffe_later_i ? coef_written[k-1] : coef_written[k+1];
       end else begin : g_last

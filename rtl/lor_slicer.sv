@@ -5,7 +5,7 @@
 // window, counted from the first data window and moved earlier by the pair's
 // deskew depth, so all four switch on the same precoded symbol at the output.
 // The DFE tap registers and their LMS update port also live here, and they
-// follow an alignment move one tap earlier.
+// follow an alignment move one tap earlier and the return after it.
 module lor_slicer
   import lor_pkg::*;
 (
@@ -301,14 +301,30 @@ module lor_slicer
 
   // A move one tap earlier makes the old cursor the first postcursor, so tap 1
   // starts at the training level and the others move one place along, after
-  // the write-back of the same edge. A move one tap later leaves the DFE.
+  // the write-back of the same edge. A move one tap later leaves the DFE. A
+  // return moves every tap back one place and refills the last tap from the
+  // copy kept at the move by -1.
   localparam logic [DfeRegW-1:0] CursorTapReg = DfeRegW'(Pam2Level << DfeFracW) << GuardW;
+
+  logic [NumPairs-1:0] tap_return;
+  logic [NumPairs-1:0][DfeRegW-1:0] last_saved_q;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_tap_pair
     assign tap_move[p] = move_earlier[p] && tb_i.win_edge;
+    assign tap_return[p] = align_slc_move_i.apply[p] && align_slc_move_i.later[p] &&
+        align_slc_move_i.undo[p] && tb_i.win_edge;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_saved_q[p] <= '0;
+      end else if (tap_move[p]) begin
+        last_saved_q[p] <= tap_written[p][DfeTaps-1];
+      end
+    end
 
     for (genvar k = 0; k < DfeTaps; k++) begin : g_tap
       logic [DfeRegW-1:0] tap_moved;
+      logic [DfeRegW-1:0] tap_returned;
 
       assign tap_written[p][k] = tap_wen[p][k] ? tap_wdata[p][k] : tap_q[p][k];
 
@@ -318,11 +334,23 @@ module lor_slicer
         assign tap_moved = tap_written[p][k-1];
       end
 
+      if (k == DfeTaps - 1) begin : g_last
+        assign tap_returned = last_saved_q[p];
+      end else begin : g_earlier
+        assign tap_returned = tap_written[p][k+1];
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           tap_q[p][k] <= '0;
-        end else if (tap_move[p] || tap_wen[p][k]) begin
-          tap_q[p][k] <= tap_move[p] ? tap_moved : tap_wdata[p][k];
+        end else if (tap_move[p] || tap_return[p] || tap_wen[p][k]) begin
+          if (tap_move[p]) begin
+            tap_q[p][k] <= tap_moved;
+          end else if (tap_return[p]) begin
+            tap_q[p][k] <= tap_returned;
+          end else begin
+            tap_q[p][k] <= tap_wdata[p][k];
+          end
         end
       end
 

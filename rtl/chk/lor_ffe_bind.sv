@@ -7,6 +7,7 @@ bind lor_ffe_pair lor_ffe_chk u_ffe_chk (
     .gap_close_i(gap_close_q[0]),
     .align_ffe_apply_i(align_ffe_apply_i),
     .align_ffe_later_i(align_ffe_later_i),
+    .align_ffe_undo_i(align_ffe_undo_i),
     .coef_wen(coef_wen),
     .coef_wdata(coef_wdata),
     .ffe_lms_xline_s6_o(ffe_lms_xline_s6_o),

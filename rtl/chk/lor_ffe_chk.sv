@@ -9,6 +9,7 @@ module lor_ffe_chk
     input logic gap_close_i,
     input logic align_ffe_apply_i,
     input logic align_ffe_later_i,
+    input logic align_ffe_undo_i,
     input logic [FfeTaps-1:0] coef_wen,
     input logic [FfeTaps-1:0][FfeRegW-1:0] coef_wdata,
     input logic [FfeLineDepth-1:0][FfeInW-1:0] ffe_lms_xline_s6_o,
@@ -48,11 +49,21 @@ module lor_ffe_chk
   // Alignment move
   // Every adapted register takes its neighbour after the write-back of the
   // same edge. The main tap keeps its value and no precursor survives a move
-  // one tap earlier.
+  // one tap earlier. A return gives back the precursors and tap M + 1 as they
+  // stood at the last move one tap earlier.
   localparam logic [FfeRegW-1:0] MainTapReg = FfeRegW'(FfeMainValue) << GuardW;
 
   logic [FfeTaps-1:0][FfeRegW-1:0] written;
   logic [FfeTaps-1:0][FfeRegW-1:0] moved;
+  logic [FfeTaps-1:0][FfeRegW-1:0] saved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saved <= '0;
+    end else if (tb_i.win_edge && align_ffe_apply_i && !align_ffe_later_i) begin
+      saved <= written;
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < FfeTaps; k++) begin
@@ -61,7 +72,9 @@ module lor_ffe_chk
       if (k == FfePreTap && cfg_ffe_ref_pair_i) written[k] = '0;
     end
     for (int unsigned k = 0; k < FfeTaps; k++) begin
-      if (align_ffe_later_i) begin
+      if (align_ffe_later_i && align_ffe_undo_i) begin
+        moved[k] = (k < FfeMainTap || k == FfeMainTap + 1) ? saved[k] : written[k-1];
+      end else if (align_ffe_later_i) begin
         moved[k] = (k == 0) ? '0 : written[k-1];
       end else begin
         moved[k] = (k < FfeMainTap || k == FfeTaps - 1) ? '0 : written[k+1];
@@ -74,6 +87,8 @@ module lor_ffe_chk
       align_ffe_apply_i
   ) && $stable(
       align_ffe_later_i
+  ) && $stable(
+      align_ffe_undo_i
   ));
 
   for (genvar k = 0; k < FfeTaps; k++) begin : g_move

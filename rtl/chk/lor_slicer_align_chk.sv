@@ -23,10 +23,34 @@ module lor_slicer_align_chk
 
   localparam logic [DfeRegW-1:0] CursorTapReg = DfeRegW'(Pam2Level * (1 << DfeFracW)) << GuardW;
 
-  // Registers after the write-back of the edge, and after a move one tap
-  // earlier
+  // Registers after the write-back of the edge, after a move one tap earlier
+  // and after a return, which takes the last tap from the move before it
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] written;
   logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] earlier;
+  logic [NumPairs-1:0][DfeTaps-1:0][DfeRegW-1:0] returned;
+  logic [NumPairs-1:0][DfeRegW-1:0] last_saved;
+  logic [NumPairs-1:0] earlier_edge;
+  logic [NumPairs-1:0] return_edge;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPairs; p++) begin
+      earlier_edge[p] = tb_i.win_edge && align_slc_move_i.apply[p] && !align_slc_move_i.later[p];
+      return_edge[p] = tb_i.win_edge && align_slc_move_i.apply[p] &&
+          align_slc_move_i.later[p] && align_slc_move_i.undo[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_saved <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        if (earlier_edge[p]) begin
+          last_saved[p] <= written[p][DfeTaps-1];
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < NumPairs; p++) begin
@@ -37,6 +61,10 @@ module lor_slicer_align_chk
       for (int unsigned k = 1; k < DfeTaps; k++) begin
         earlier[p][k] = written[p][k-1];
       end
+      for (int unsigned k = 0; k < DfeTaps - 1; k++) begin
+        returned[p][k] = written[p][k+1];
+      end
+      returned[p][DfeTaps-1] = last_saved[p];
     end
   end
 
@@ -47,16 +75,20 @@ module lor_slicer_align_chk
 
     a_move_earlier :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        tb_i.win_edge && align_slc_move_i.apply[p] && !align_slc_move_i.later[p] |=>
-        tap_q[p] == $past(
+        earlier_edge[p] |=> tap_q[p] == $past(
         earlier[p]
     ));
 
     a_move_later :
     assert property (@(posedge clk_i) disable iff (checks_off)
-        tb_i.win_edge && align_slc_move_i.apply[p] && align_slc_move_i.later[p] |=>
-        tap_q[p] == $past(
+        tb_i.win_edge && align_slc_move_i.apply[p] && align_slc_move_i.later[p] &&
+        !align_slc_move_i.undo[p] |=> tap_q[p] == $past(
         written[p]
+    ));
+
+    a_move_return :
+    assert property (@(posedge clk_i) disable iff (checks_off) return_edge[p] |=> tap_q[p] == $past(
+        returned[p]
     ));
   end
 

@@ -1,5 +1,5 @@
 """lor_ffe against a cycle model written from the FFE, Symbol alignment and Slot
-table sections."""
+table sections, and from the rule for a return after a failed move by -1."""
 
 import random
 
@@ -69,6 +69,8 @@ class FfeModel:
         self.y = [dict() for _ in range(PAIRS)]
         # Delay line registers, ages 1 to LINE_DEPTH - 1, held in the current window
         self.line = [[0] * (LINE_DEPTH - 1) for _ in range(PAIRS)]
+        # Taps dropped by the last move by -1 of every pair
+        self.saved = [None] * PAIRS
 
     def register(self, pair, tap, ref_pair):
         if tap == PRE_TAP and pair == ref_pair:
@@ -120,6 +122,8 @@ class FfeModel:
     def move(self, pair, step, ref_pair):
         """Alignment move of one pair at a window edge, after that edge's writes."""
         old = [self.register(pair, tap, ref_pair) for tap in range(TAPS)]
+        if step < 0:
+            self.saved[pair] = {tap: old[tap] for tap in list(range(MAIN_TAP)) + [MAIN_TAP + 1]}
         for tap in range(TAPS):
             if tap == MAIN_TAP:
                 continue
@@ -128,6 +132,17 @@ class FfeModel:
             else:
                 value = old[tap + 1] if MAIN_TAP < tap < TAPS - 1 else 0
             self.coef[pair][tap] = value
+
+    def give_back(self, pair, ref_pair):
+        """Return after a move by -1, at a window edge after that edge's writes:
+        the precursors and tap M + 1 take the copies kept at the move, and the
+        later taps take the tap before them."""
+        old = [self.register(pair, tap, ref_pair) for tap in range(TAPS)]
+        for tap in range(TAPS):
+            if tap in self.saved[pair]:
+                self.coef[pair][tap] = self.saved[pair][tap]
+            elif tap > MAIN_TAP + 1:
+                self.coef[pair][tap] = old[tap - 1]
 
 
 @cocotb.test()
@@ -143,7 +158,8 @@ async def random_windows(dut):
 
     await reset_then_clock(dut, ["tb_run_i", "tb_win_edge_i", "tb_slot_i", "tb_phase_i",
                                  "ref_pair_i", "x_i", "coef_i", "wen_i", "realign_valid_i",
-                                 "realign_forward_i", "align_apply_i", "align_later_i"])
+                                 "realign_forward_i", "align_apply_i", "align_later_i",
+                                 "align_undo_i"])
 
     ref_pair = 0
     scale = 1
@@ -152,6 +168,8 @@ async def random_windows(dut):
     windows = 3000
     realign = {}
     last_realign = -100
+    # Returns due after a move by -1, some with no write to the pair in between
+    pending = {}
     for window in range(windows):
         phase = window % PHASES
         # Realignments at least 9 windows apart, closer than the follower's 19
@@ -160,8 +178,10 @@ async def random_windows(dut):
             last_realign = window
             bump(f"realign_{realign[window]}")
         if rng.random() < 0.005:
-            ref_pair = rng.randrange(PAIRS)
-            bump("ref_change")
+            choice = rng.randrange(PAIRS)
+            if choice not in pending:
+                ref_pair = choice
+                bump("ref_change")
         if rng.random() < 0.01:
             scale = rng.choice([1, 1, 8, 512])
             write_rate = rng.choice([0.0, 0.3, 0.9])
@@ -169,9 +189,19 @@ async def random_windows(dut):
         # Alignment moves of pairs other than the reference pair
         moves = {}
         for pair in range(PAIRS):
-            if pair != ref_pair and rng.random() < move_rate:
+            if pair in pending:
+                if pending[pair]["due"] == window:
+                    moves[pair] = 0
+                    bump("return")
+            elif pair != ref_pair and rng.random() < move_rate:
                 moves[pair] = rng.choice([1, -1])
                 bump(f"move_{'later' if moves[pair] > 0 else 'earlier'}")
+                if moves[pair] < 0 and rng.random() < 0.5:
+                    pending[pair] = dict(due=window + rng.randrange(1, 30),
+                                         quiet=rng.random() < 0.5)
+        # later and undo are don't-care without apply
+        later = [int(moves[p] >= 0) if p in moves else rng.randrange(2) for p in range(PAIRS)]
+        undo = [int(moves[p] == 0) if p in moves else rng.randrange(2) for p in range(PAIRS)]
         for pair in range(PAIRS):
             if rng.random() < 0.02:
                 value = rng.choice([-(1 << (X_W - 1)), (1 << (X_W - 1)) - 1])
@@ -190,7 +220,8 @@ async def random_windows(dut):
             dut.realign_valid_i.value = int(window in realign)
             dut.realign_forward_i.value = int(realign.get(window) == "forward")
             dut.align_apply_i.value = pack([int(p in moves) for p in range(PAIRS)], 1)
-            dut.align_later_i.value = pack([int(moves.get(p, 0) > 0) for p in range(PAIRS)], 1)
+            dut.align_later_i.value = pack(later, 1)
+            dut.align_undo_i.value = pack(undo, 1)
             dut.x_i.value = pack([model.xf(p, window - 6) for p in range(PAIRS)], X_W)
 
             # Writes go to the tap that the lane showed one window earlier
@@ -198,7 +229,9 @@ async def random_windows(dut):
             for pair in range(PAIRS):
                 for lane in range(lanes):
                     tap = lane_tap(lane, (phase - 1) % PHASES, slot)
-                    if tap is not None and rng.random() < write_rate:
+                    quiet = pair in pending and pending[pair]["quiet"] and pair not in moves
+                    quiet = quiet or (moves.get(pair, 1) == 0 and pending[pair]["quiet"])
+                    if tap is not None and not quiet and rng.random() < write_rate:
                         bits = rng.randrange(GUARD, REG_W)
                         writes[(pair, lane)] = (tap, rng.randrange(-(1 << bits), 1 << bits))
             dut.wen_i.value = pack([int((p, l) in writes) for p in range(PAIRS)
@@ -255,13 +288,32 @@ async def random_windows(dut):
             model.pin(ref_pair)
             if slot == SLOTS - 1:
                 for pair, step in moves.items():
-                    model.move(pair, step, ref_pair)
-                    bump("move_with_write", any(p == pair for p, _ in writes))
+                    written = any(p == pair for p, _ in writes)
+                    if step:
+                        if pair in pending:
+                            pending[pair]["before"] = [model.register(pair, tap, ref_pair)
+                                                       for tap in range(TAPS)]
+                        model.move(pair, step, ref_pair)
+                        bump("move_with_write", written)
+                        continue
+                    model.give_back(pair, ref_pair)
+                    bump("return_with_write", written)
+                    entry = pending.pop(pair)
+                    if entry["quiet"]:
+                        # With no write in between the return is the exact inverse
+                        after = [model.register(pair, tap, ref_pair) for tap in range(TAPS)]
+                        assert after == entry["before"], (
+                            f"window {window} pair {pair}: return gives {after}, "
+                            f"the move started from {entry['before']}")
+                        bump("return_quiet")
+                    else:
+                        bump("return_adapted")
         gap = realign.get(window + 1 - GAP_DELAY) == "backward"
         model.edge(window, gap)
         bump("gap_closed", gap)
 
     dut._log.info("cases: %s", counts)
-    for key in ["move_later", "move_earlier", "move_with_write", "ref_change", "realign_forward", "realign_backward", "gap_closed", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
+    for key in ["move_later", "move_earlier", "move_with_write", "return", "return_quiet",
+                "return_adapted", "return_with_write", "ref_change", "realign_forward", "realign_backward", "gap_closed", "pinned_read", "precursor_read", "soft_saturated", "soft_inner"] + [
             f"write_tap_{tap}" for tap in range(TAPS)]:
         assert counts.get(key, 0) >= 3, f"case {key} seen {counts.get(key, 0)} times"

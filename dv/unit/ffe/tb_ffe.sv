@@ -13,6 +13,7 @@ module tb_ffe
     input logic realign_forward_i,
     input logic [NumPairs-1:0] align_apply_i,
     input logic [NumPairs-1:0] align_later_i,
+    input logic [NumPairs-1:0] align_undo_i,
     input logic [NumPairs-1:0][FfeInW-1:0] x_i,
     output logic [NumPairs-1:0][SoftW-1:0] soft_o,
     output logic [NumPairs-1:0][FfeLineDepth-1:0][FfeInW-1:0] xline_o,
@@ -41,6 +42,7 @@ module tb_ffe
     move = '0;
     move.apply = align_apply_i;
     move.later = align_later_i;
+    move.undo = align_undo_i;
   end
 
   lor_ffe u_ffe (

@@ -55,6 +55,8 @@ class DfeTaps:
 
     def __init__(self):
         self.regs = [[0] * DFE_TAPS for _ in range(NUM_PAIRS)]
+        # Last tap as the last move by -1 of the pair dropped it
+        self.saved = [None] * NUM_PAIRS
 
     @staticmethod
     def lane_tap(lane, phase, slot):
@@ -75,7 +77,13 @@ class DfeTaps:
     def move_earlier(self, pair):
         """Alignment move by -1: tap 1 takes the training level (2048 stated) and
         every other tap the one before it."""
+        self.saved[pair] = self.regs[pair][-1]
         self.regs[pair] = [2048 << GUARD] + self.regs[pair][:-1]
+
+    def give_back(self, pair):
+        """Return after a move by -1: taps 1 to 23 take the next tap and tap 24
+        the copy kept at the move."""
+        self.regs[pair] = self.regs[pair][1:] + [self.saved[pair]]
 
 
 class SlicerModel:

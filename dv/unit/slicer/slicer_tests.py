@@ -37,6 +37,8 @@ class Scenario:
         self.aligns = [[0] * NUM_PAIRS for _ in states]
         self.align_block = [[0] * NUM_PAIRS for _ in states]
         self.moves = {}
+        # later and undo of the pairs without a move, which must not matter
+        self.stray = {}
 
     def preload(self, rng, first_window, tap_range):
         """Write every DFE tap once through the update port, in four windows.
@@ -89,6 +91,9 @@ class Bench:
         self.mode_count = {}
         self.block_count = [0, 0]
         self.qualify_seen = {}
+        # Model registers right before and after the moves of every window edge
+        self.before_moves = {}
+        self.after_moves = {}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -107,7 +112,7 @@ class Bench:
         for name in ("tb_slot_i", "tb_phase_i", "tb_win_edge_i", "tb_run_i", "cfg_skew_i",
                      "cfg_impulse_threshold_i", "seq_state_i", "seq_hold_i", "realign_valid_i",
                      "soft_i", "clip_block_i", "coef_i", "wen_i", "align_pair_i", "align_block_i",
-                     "align_apply_i", "align_later_i"):
+                     "align_apply_i", "align_later_i", "align_undo_i"):
             getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
@@ -129,7 +134,11 @@ class Bench:
         dut.align_pair_i.value = pack(sc.aligns[w] if live else [0] * NUM_PAIRS, 2)
         dut.align_block_i.value = pack(sc.align_block[w] if live else [0] * NUM_PAIRS, 1)
         dut.align_apply_i.value = pack([int(p in moves) for p in range(NUM_PAIRS)], 1)
-        dut.align_later_i.value = pack([int(moves.get(p, 0) > 0) for p in range(NUM_PAIRS)], 1)
+        stray_later, stray_undo = sc.stray.get(window, ([0] * NUM_PAIRS, [0] * NUM_PAIRS))
+        dut.align_later_i.value = pack([int(moves[p] >= 0) if p in moves else stray_later[p]
+                                        for p in range(NUM_PAIRS)], 1)
+        dut.align_undo_i.value = pack([int(moves[p] == 0) if p in moves else stray_undo[p]
+                                       for p in range(NUM_PAIRS)], 1)
         dut.soft_i.value = pack(sc.soft[w] if live else [0] * NUM_PAIRS, SOFT_W)
         dut.clip_block_i.value = pack(sc.clip[w] if live else [0] * NUM_PAIRS, 1)
         writes = sc.writes.get((window, slot), {})
@@ -206,11 +215,16 @@ class Bench:
                     sc.aligns[w] if live else [0] * NUM_PAIRS)
             for lane, word in writes.items():
                 self.taps.write(lane, window % 4, slot, word)
-            # A move acts at the window edge, after the write-backs landing there
-            if slot == 2:
-                for p, step in sc.moves.get(window, {}).items():
+            # A move acts at the window edge, after the write-backs landing
+            # there. Step 0 is a return.
+            if slot == 2 and window in sc.moves:
+                self.before_moves[window] = [list(regs) for regs in self.taps.regs]
+                for p, step in sc.moves[window].items():
                     if step < 0:
                         self.taps.move_earlier(p)
+                    elif step == 0:
+                        self.taps.give_back(p)
+                self.after_moves[window] = [list(regs) for regs in self.taps.regs]
 
     def finish(self, minimum=None):
         self.dut._log.info(f"{self.checks} comparisons, {len(self.errors)} mismatches, "
@@ -652,3 +666,71 @@ async def dfe_history_after_data(dut):
     assert counts["data_to_training"] == 2 * NUM_PAIRS, f"mode changes {counts}"
     assert counts["single_data"] == 1, f"mode changes {counts}"
     assert counts["residual_to_training"] == 3 * NUM_PAIRS, f"mode changes {counts}"
+
+
+@cocotb.test()
+async def align_returns(dut):
+    """Returns after moves by -1: taps 1 to 23 take the next tap after the
+    write-backs of the return edge and tap 24 the copy kept at the move, with
+    and without updates in between. Without updates the return gives back the
+    taps the move started from."""
+    rng = random.Random(79)
+    plan = [(IDLE, 4), (ECHO, 6), (FFE, 400), (NEXT, 100)]
+    states = states_from(plan)
+    sc = Scenario(states, skews=(0, 3, 9, 12))
+    sc.preload(rng, 0, [256, 256, 256, 256])
+    counts = {"earlier": 0, "later": 0, "return": 0, "quiet": 0, "adapted": 0,
+              "write_at_move": 0, "write_at_return": 0}
+    pending = {}
+    quiet_returns = []
+    for w in range(len(states)):
+        for p in range(NUM_PAIRS):
+            sc.soft[w][p] = rng.choice((-512, 512)) + rng.randrange(-400, 400)
+            sc.align_block[w][p] = int(rng.random() < 0.2)
+        sc.stray[w] = ([rng.randrange(2) for _ in range(NUM_PAIRS)],
+                       [rng.randrange(2) for _ in range(NUM_PAIRS)])
+        if w <= 20 or w >= len(states) - 2:
+            continue
+        moves = {}
+        for p in range(NUM_PAIRS):
+            if p in pending:
+                if pending[p]["due"] == w:
+                    moves[p] = 0
+            elif rng.random() < 0.05:
+                moves[p] = rng.choice((1, -1, -1))
+                if moves[p] < 0 and rng.random() < 0.8:
+                    pending[p] = dict(start=w, due=min(w + rng.randrange(1, 40), len(states) - 3),
+                                      quiet=rng.random() < 0.5)
+        if moves:
+            sc.moves[w] = moves
+        # Updates, none to a pair between its move and a quiet return
+        quiet_lanes = {lane for lane in range(DFE_LANES) for p in [lane // 2]
+                       if p in pending and pending[p]["quiet"] and moves.get(p, 0) >= 0}
+        free = [lane for lane in range(DFE_LANES) if lane not in quiet_lanes]
+        # Most returns after updates also get one at their own edge
+        edge_lanes = [2 * p + rng.randrange(2) for p, step in moves.items()
+                      if step == 0 and not pending[p]["quiet"] and rng.random() < 0.7]
+        if edge_lanes or (free and rng.random() < 0.5):
+            slot = 2 if edge_lanes else rng.randrange(3)
+            lanes = set(rng.sample(free, rng.randrange(1, len(free) + 1)) + edge_lanes)
+            sc.writes[(w, slot)] = {lane: rng.randrange(-(1 << 21), 1 << 21) & ((1 << COEF_W) - 1)
+                                    for lane in lanes}
+            if slot == 2:
+                for p, step in moves.items():
+                    if any(lane // 2 == p for lane in lanes):
+                        counts["write_at_move" if step else "write_at_return"] += 1
+        for p, step in moves.items():
+            counts["earlier" if step < 0 else "later" if step > 0 else "return"] += 1
+            if step == 0:
+                entry = pending.pop(p)
+                counts["quiet" if entry["quiet"] else "adapted"] += 1
+                if entry["quiet"]:
+                    quiet_returns.append((p, entry["start"], w))
+    bench = Bench(dut, sc)
+    await bench.run()
+    bench.finish({(TRAINING, 1, 0): 4 * 300})
+    dut._log.info(f"moves {counts}")
+    for p, start, end in quiet_returns:
+        assert bench.after_moves[end][p] == bench.before_moves[start][p], \
+            f"pair {p}: the return in window {end} does not undo the move in window {start}"
+    assert min(counts.values()) >= 5, f"too few cases: {counts}"

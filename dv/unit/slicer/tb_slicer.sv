@@ -17,6 +17,7 @@ module tb_slicer
     input logic [NumPairs-1:0] align_block_i,
     input logic [NumPairs-1:0] align_apply_i,
     input logic [NumPairs-1:0] align_later_i,
+    input logic [NumPairs-1:0] align_undo_i,
     input logic [NumPairs-1:0][SoftW-1:0] soft_i,
     input logic [NumPairs-1:0] clip_block_i,
     output logic [NumPairs-1:0][SoftW-1:0] out_soft_o,
@@ -63,6 +64,7 @@ module tb_slicer
     move.block = align_block_i;
     move.apply = align_apply_i;
     move.later = align_later_i;
+    move.undo = align_undo_i;
     status = '0;
     status.pair = align_pair_i;
   end
