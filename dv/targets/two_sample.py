@@ -36,6 +36,12 @@ MIN_CORRECT = 0.99
 LANE_MARGIN = 2.0
 OFFSETS = range(-2, 3)
 SEEDS = tuple(range(1, 9))
+DFE_STATE = 5
+FOLLOW_WINDOWS = 4095
+# Windows after a move edge from which the MSE of a pair moved by -1 is reported
+GRACES = (256, 512, 1024, 2048)
+# Training decisions scored at the end of the training phases
+TAIL_TRAINING = 800
 
 # The bench's register writes put the AGC state in this window
 BENCH_AGC = 10
@@ -205,6 +211,22 @@ def lane_follows(training, data):
     return training[0] >= MIN_CORRECT and data[0] >= LANE_MARGIN * others
 
 
+def after_grace(decisions, minus):
+    """Largest MSE of every move by -1 from GRACES[i] windows after its edge on, while
+    the pair reads ALIGN -1 within the follow period."""
+    peaks = []
+    for move in decisions:
+        if move.step >= 0:
+            continue
+        edge = move.decided + 3
+        trace = minus[move.pair]
+        peaks.append((move.decided, move.pair,
+                      [max((value for T, value in trace.items()
+                            if edge + grace <= T < edge + FOLLOW_WINDOWS), default=None)
+                       for grace in GRACES]))
+    return peaks
+
+
 def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
     channel, ref_pair, named = stimulus(seed, reduced, near_scale)
     cfg = loop.Config()
@@ -216,6 +238,9 @@ def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
     model = loop.make_model("fixed", cfg, reduced=reduced)
     runner = loop.LinkRun(model, "fixed", channel, agc + limit + 2_000 + DATA_WINDOWS)
     done = []
+    dfe_mse = [None]
+    # MSE held in every window in which a pair reads ALIGN -1 before ALIGN_DONE
+    minus = {pair: {} for pair in range(PAIRS)}
 
     def hook(T, run):
         # START held in window agc - 1 puts the AGC state in window agc
@@ -223,26 +248,41 @@ def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
             cfg.write(regs.CTRL, cfg.read(regs.CTRL) | 1 | ref_pair << 4)
         if not done and model.aligner.done:
             done.append(T)
+        # The hook runs ahead of window T, so the status is the one held in T - 1
+        status = model.status
+        if T and status["state"] == DFE_STATE:
+            dfe_mse[0] = list(status["mse"])
+        if T and not status["align_done"]:
+            for pair, align in enumerate(status["align"]):
+                if align < 0:
+                    minus[pair][T - 1] = status["mse"][pair]
 
     began = time.time()
     runner.run(data_windows=DATA_WINDOWS, hook=hook)
     link = runner.trimmed()
     align = list(model.aligner.align)
     taps = model.export_dfe()
+    aligner = model.aligner
+    stalls = set(getattr(aligner, "stalls", ()))
     result = {"seed": seed, "ref": ref_pair, "skew": named["SKEW"], "align": align,
-              "moves": [(m.decided, m.pair, m.step) for m in model.aligner.decisions],
+              "moves": [(m.decided, m.pair, m.step) for m in aligner.decisions],
+              "returns": [(T, pair, "stall" if (T, pair) in stalls else "slide-back",
+                           minus[pair].get(T)) for T, pair in aligner.returns],
               "done": done[0] if done else None, "data": link.entered.get(loop.DATA),
-              "seconds": time.time() - began, "pairs": []}
+              "dfe_mse": dfe_mse[0], "seconds": time.time() - began, "pairs": [],
+              "after_grace": after_grace(aligner.decisions, minus)}
     for pair in range(PAIRS):
         first = (done[0] if done else link.windows) - 9
         index = np.flatnonzero(link.mode[pair] == TRAINING_MODE)
         training = index[index >= first]
+        tail = index[-TAIL_TRAINING:]
         data = np.flatnonzero(link.mode[pair] == loop.DATA_MODE)
         data = data[data >= data[0] + SWITCH_WINDOW] if data.size else data
         training_shares = scored(channel, pair, link.decision[pair], training, align[pair])
         data_shares = scored(channel, pair, link.decision[pair], data, align[pair])
         result["pairs"].append({
             "training": (training_shares, training.size),
+            "tail": scored(channel, pair, link.decision[pair], tail, align[pair])[0],
             "data": (data_shares, data.size),
             "gain": cfg.read(regs.GAIN_BASE + 4 * pair),
             "tap1": int(taps[pair][0]),
@@ -270,9 +310,19 @@ def describe(result):
             if best:
                 text += f" (best {shares[best]:.2f} at {best:+d})"
             parts.append(text)
+        returns = ", ".join(f"{kind} in {window} at MSE {mse}"
+                            for window, returned, kind, mse in result["returns"]
+                            if returned == pair)
+        if returns:
+            moves += f"; return {returns}"
+        dfe_mse = result["dfe_mse"][pair] if result["dfe_mse"] else None
         lines.append(f"  pair {pair}: moves {moves}; ALIGN {result['align'][pair]:+d}; "
-                     f"{'; '.join(parts)}; gain {row['gain']}, DFE tap 1 {row['tap1']}, "
-                     f"MSE {row['mse']}{'' if row['held'] else '  FAIL'}")
+                     f"{'; '.join(parts)}; last {TAIL_TRAINING} training {row['tail']:.4f}; "
+                     f"gain {row['gain']}, DFE tap 1 {row['tap1']}, MSE {row['mse']}, "
+                     f"at the end of DFE {dfe_mse}{'' if row['held'] else '  FAIL'}")
+    for decided, pair, peaks in result["after_grace"]:
+        text = ", ".join(f"{peak} from {grace}" for grace, peak in zip(GRACES, peaks))
+        lines.append(f"  pair {pair} moved by -1 in {decided}: largest MSE {text}")
     return "\n".join(lines)
 
 

@@ -4,7 +4,7 @@ from collections import deque
 
 import numpy as np
 
-from lormodel.align import FOLLOW_PHASE, Aligner, move_feedback, move_taps
+from lormodel.align import FOLLOW_PHASE, Aligner
 
 PAIRS = 4
 FFE_TAPS = 16
@@ -192,8 +192,11 @@ class FloatModel:
         self.align_held = self.aligner.align
         for move in self.aligner.due(T):
             if move.step:
-                self.ffe[move.pair] = move_taps(self.ffe[move.pair], move.step, 1.0)
-                self.dfe[move.pair] = move_feedback(self.dfe[move.pair], move.step, TRAIN_LEVEL)
+                p = move.pair
+                if move.step < 0:
+                    self.aligner.save(p, self.ffe[p], self.dfe[p])
+                self.ffe[p], self.dfe[p] = self.aligner.moved(move, self.ffe[p], self.dfe[p],
+                                                              1.0, TRAIN_LEVEL)
                 if move.step < 0:
                     self.aligner.start_follow(move.pair, float(self.gain[move.pair]))
 

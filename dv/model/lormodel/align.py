@@ -1,4 +1,5 @@
-"""Per-pair symbol alignment: the precursor check and the FFE move it decides."""
+"""Per-pair symbol alignment: the precursor check, the move it decides and the return
+after a failed move by -1."""
 
 from dataclasses import dataclass, replace
 
@@ -35,18 +36,28 @@ FOLLOW_GAIN = True
 # in the round phase of its slot (tap 1 of every pair is read in phase 0)
 FOLLOW_WINDOWS = 4095
 FOLLOW_PHASE = 0
-# Model switch for comparisons only: False runs without the return after a slide-back
+# Model switch for comparisons only: False runs without any return after a move by -1
 RETURN_RULE = True
-# A pair moved by -1 returns once DFE tap 1 falls below the training level less an eighth
+# Model switch for comparisons only: False gives the earlier return, which changed only
+# the deskew depth and only after a slide-back
+RETURN_TAPS = True
+# A pair moved by -1 slides back once DFE tap 1 falls below the training level less an
+# eighth
 RETURN_SHIFT = 3
+# A pair stalls when its MSE is still at least 2^STALL_MSE_SHIFT once STALL_WINDOWS
+# windows have passed since its move edge (AlignStallWindows, AlignStallMseShift)
+STALL_WINDOWS = 3584
+STALL_MSE_SHIFT = 17
 
 
 @dataclass(frozen=True)
 class Move:
-    """A move of one pair's FFE by one tap, decided in window `decided`."""
+    """A move of one pair's FFE by one tap, decided in window `decided`. A return
+    (`undo`) has step +1 and restores the registers saved at the move by -1."""
     decided: int
     pair: int
     step: int
+    undo: bool = False
 
     @property
     def window(self):
@@ -109,6 +120,26 @@ def move_feedback(row, step, cursor_value):
     return moved
 
 
+def return_taps(row, saved):
+    """One pair's FFE registers after a return, with `saved` the registers at the move
+    by -1. The precursors and tap M + 1 come back, every later tap takes its
+    predecessor and the main tap keeps its value."""
+    back = row.copy()
+    back[:FFE_MAIN] = saved[:FFE_MAIN]
+    back[FFE_MAIN + 1] = saved[FFE_MAIN + 1]
+    back[FFE_MAIN + 2:] = row[FFE_MAIN + 1:-1]
+    return back
+
+
+def return_feedback(row, saved_last):
+    """One pair's DFE registers after a return: tap k takes tap k + 1 and the last
+    tap takes its value saved at the move by -1."""
+    back = np.empty_like(row)
+    back[:-1] = row[1:]
+    back[-1] = saved_last
+    return back
+
+
 def follow_step(gain, reference):
     """Direction in which DFE tap 1 follows the gain: +1 when the gain has risen by an
     eighth of the reference, -1 when it has fallen by one, else 0. A reference under 8
@@ -161,8 +192,22 @@ class Aligner:
         self.reference = [0] * PAIRS
         self.returning = []
         self.returns = []
+        self.stalls = []
         # Return flag of every pair, which holds its check off until a restart
         self.returned = [False] * PAIRS
+        # FFE registers and last DFE tap of every pair at its last move by -1
+        self.saved = [None] * PAIRS
+
+    def save(self, pair, ffe, dfe):
+        """Keeps the registers that a move by -1 of `pair` drops, as they stand at its edge."""
+        self.saved[pair] = (ffe.copy(), dfe[-1])
+
+    def moved(self, move, ffe, dfe, main_value, cursor_value):
+        """FFE and DFE registers of the pair of `move` after its edge."""
+        if move.undo:
+            saved_ffe, saved_last = self.saved[move.pair]
+            return return_taps(ffe, saved_ffe), return_feedback(dfe, saved_last)
+        return move_taps(ffe, move.step, main_value), move_feedback(dfe, move.step, cursor_value)
 
     def start_follow(self, pair, gain):
         """A move by -1 of `pair` lands: tap 1 follows the gain from this window on."""
@@ -206,31 +251,46 @@ class Aligner:
         for move in self.due(T + 1):
             align[move.pair] += move.step
         for p in self.returning:
-            align[p] = 0
+            if not RETURN_TAPS:
+                align[p] = 0
             self.returned[p] = True
         self.align = tuple(align)
 
-    def slid_back(self, T, state, tap_one, level_one):
-        """Pairs whose a_p returns from -1 to 0 at the end of window T.
+    def failed(self, T, state, tap_one, level_one, mse):
+        """Pairs whose move by -1 has failed in window T, and the stalled ones among them.
 
         After a move by -1 the old cursor, the larger sample, is the first
         postcursor, so DFE tap 1 starts at the training level and grows. A pair
         that slides back decides on the old cursor again and drives the tap
-        towards its old small value.
+        towards its old small value. A pair that stalls keeps the tap up but
+        trains on decisions that fit neither alignment, so its error stays large
+        after the grace of STALL_WINDOWS.
         """
         if not RETURN_RULE or self.done or not STATE_FFE <= state <= STATE_DFE:
-            return []
+            return [], []
         floor = level_one - level_one / (1 << RETURN_SHIFT)
-        return [p for p in range(PAIRS)
-                if self.align[p] == ALIGN_MIN and tap_one[p] < floor and not self.blocks(p, T)]
+        slid, stalled = [], []
+        for p in range(PAIRS):
+            if self.align[p] != ALIGN_MIN or self.blocks(p, T):
+                continue
+            if tap_one[p] < floor:
+                slid.append(p)
+            elif (RETURN_TAPS and 0 < self.follow[p] <= FOLLOW_WINDOWS - STALL_WINDOWS
+                  and mse[p] >= 1 << STALL_MSE_SHIFT):
+                stalled.append(p)
+        return sorted(slid + stalled), stalled
 
     def check(self, T, settings, state, ref_pair, settled, precursor, postcursor, mse,
               tap_one=None, level_one=0):
         """Check of window T on the values held in it. Returns the moves decided."""
         decided = []
         training = state in (STATE_FFE, STATE_NEXT)
-        self.returning = [] if tap_one is None else self.slid_back(T, state, tap_one, level_one)
+        self.returning, stalled = (([], []) if tap_one is None
+                                   else self.failed(T, state, tap_one, level_one, mse))
         self.returns.extend((T, p) for p in self.returning)
+        self.stalls.extend((T, p) for p in stalled)
+        if RETURN_TAPS:
+            self.moves.extend(Move(T, p, 1, undo=True) for p in self.returning)
         for p in range(PAIRS):
             quiet = settings.level == 0 or mse[p] < 1 << settings.level
             active = (settings.enable and p != ref_pair and training and settled and quiet
@@ -254,7 +314,7 @@ class Aligner:
         if counting:
             self.settle = min(self.settle + 1, SETTLE_MAX)
         flying = any(move.in_flight(T) for move in self.moves)
-        # A pair that moved by -1 may still slide back until export
+        # A pair that moved by -1 may still return until export
         watching = RETURN_RULE and state < STATE_EXPORT and any(self.follow)
         if STATE_DFE <= state <= STATE_REFRESH and not flying and not watching:
             self.done = True
@@ -263,8 +323,8 @@ class Aligner:
     def restart(self, W):
         """Start-up restart in window W: a_p, the counters and the done bit clear at its end.
 
-        A move whose edge is the end of W or later is dropped. Its block keeps
-        running, so the write-backs it skipped stay skipped.
+        A move or return whose edge is the end of W or later is dropped. Its block
+        keeps running, so the write-backs it skipped stay skipped.
         """
         self.align = (0,) * PAIRS
         self.done = False

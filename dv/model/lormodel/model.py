@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .align import SETTLE_UNIT, Aligner, follow_scale, move_feedback, move_taps
+from .align import SETTLE_UNIT, Aligner, follow_scale
 from .config import (IRQ_CLIP, IRQ_DATA_MODE, IRQ_DIAG_DONE, IRQ_EXPORT_READY, IRQ_IMPULSE,
                      IRQ_LINE_BLOCK, IRQ_MSE_ALARM, IRQ_RESTART, IRQ_RETRAIN, IRQ_STATE)
 from .fixed import rnd_array, rs, sat, sat_array, wrap
@@ -261,9 +261,9 @@ class RefModel:
         views = {group: self.bank.view(group, flat) for group in GROUPS}
         # A moving pair skips its write-backs after the move edge
         moves = [move for move in self.aligner.due(self.window) if move.step]
-        moved = [(move.pair,
-                  move_taps(views["ffe"][move.pair], move.step, FFE_MAIN_VALUE << GUARD),
-                  move_feedback(views["dfe"][move.pair], move.step, DFE_CURSOR_VALUE << GUARD))
+        moved = [(move.pair, *self.aligner.moved(move, views["ffe"][move.pair],
+                                                 views["dfe"][move.pair],
+                                                 FFE_MAIN_VALUE << GUARD, DFE_CURSOR_VALUE << GUARD))
                  for move in moves]
         for land, index, values in self.pending:
             if landed and land > self.window:
@@ -636,14 +636,17 @@ class RefModel:
         for _, indices, values in self.pending:
             values[indices == index] = 0
 
-    # FFE move of the pairs whose moved set the lanes read from window T
+    # FFE and DFE move or return of the pairs whose moved set the lanes read from window T
     def _move_ffe(self, T):
         for move in self.aligner.due(T):
             if not move.step:
                 continue
             p = move.pair
-            self.ffe[p] = move_taps(self.ffe[p], move.step, FFE_MAIN_VALUE << GUARD)
-            self.dfe[p] = move_feedback(self.dfe[p], move.step, DFE_CURSOR_VALUE << GUARD)
+            if move.step < 0:
+                self.aligner.save(p, self.ffe[p], self.dfe[p])
+            self.ffe[p], self.dfe[p] = self.aligner.moved(move, self.ffe[p], self.dfe[p],
+                                                          FFE_MAIN_VALUE << GUARD,
+                                                          DFE_CURSOR_VALUE << GUARD)
             # DFE tap 1 follows the gain from here, which the block keeps at its value
             # of window T_d + 1
             if move.step < 0:

@@ -292,9 +292,12 @@ def test_switch_index_takes_the_alignment():
     assert first == [announce + 32 - 12 - d + a for d, a in zip((0, 5, 0, 0), (0, -1, 0, 0))]
 
 
-def test_restart_returns_the_alignment_to_zero():
+def test_restart_returns_the_alignment_to_zero(monkeypatch):
     # An MSE of the newest squared error always fails a data threshold of 1.
     # The DFE state outlasts the wait of the done bit after the move by -1.
+    # The random words keep the MSE above the stall level, so the stall test is
+    # held off to let the move stand.
+    monkeypatch.setattr(align_rule, "STALL_MSE_SHIFT", 32)
     cfg = align_config(ffe=30, nxt=10, dfe=4100, **{"0xD8": 1, "0x58": 0})
     run = Run(cfg)
     preload(run, -2000)
