@@ -833,12 +833,12 @@ R6-1, R6-4 and R6-7 apply to a return as they do to a move.
        ``ALIGN_DONE`` can read -1. The return that changed only the depth
        set ``a_p`` in ``T_r + 1`` and had no such gap.
      - Low
-     - Stated in the specification (Final choice, restart and retrain) and
-       the interface: ``ALIGN`` is final from the third window in which
-       ``ALIGN_DONE`` reads 1. To close the gap, a return would also count
-       as in flight in its decision window, one term in the next-state
-       logic of ``ALIGN_DONE``.
-     - None (not run)
+     - Fixed. A window in which a return is decided does not set
+       ``ALIGN_DONE`` (specification, Final choice, restart and retrain),
+       one term in its next-state logic, so ``ALIGN`` stays final while
+       ``ALIGN_DONE`` reads 1.
+     - ``a_done_waits_return`` in the checker of ``lor_align`` and the
+       ``lor_align`` unit bench
    * - R7-2
      - A DFE state that ends within about 4,095 windows of a move by -1
        (short phases, or a DFE phase that ends on convergence) leaves that

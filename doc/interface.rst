@@ -498,9 +498,8 @@ pair by +1 that brings back the taps of the old alignment. For a move or
 return decided in window ``T``, ``ALIGN`` changes from window ``T + 3``, the
 pair's FFE and DFE window writes whose slots fall in ``T + 1`` or ``T + 2``
 are carried, and a read in ``T + 2`` returns the register before the change.
-``ALIGN`` is final from the third window in which ``STATUS.ALIGN_DONE`` reads
-1, because a return decided in the window before ``ALIGN_DONE`` is set still
-lands. ``ALIGN_DONE`` reads 1 from the fourth window of the export state at
+``ALIGN`` is final while ``STATUS.ALIGN_DONE`` reads 1, because a window in
+which a return is decided does not set ``ALIGN_DONE``. ``ALIGN_DONE`` reads 1 from the fourth window of the export state at
 the latest.
 
 A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start

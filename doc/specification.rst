@@ -468,8 +468,8 @@ a move by -1 that lands, and that move writes them.
 Let ``b_p`` be the stated value of DFE tap 1 of pair ``p`` held in window
 ``T`` (``reg >> 8``). The stall test uses two constants, the wait
 ``G_stall = 512`` windows (``AlignStallWindows`` in ``lor_pkg``) and the MSE
-level ``2^S_stall`` with ``S_stall = 16`` (``AlignStallMseShift``), which is
-a quarter of the training level squared (``512^2 / 4``). The move of pair
+level ``2^S_stall`` with ``S_stall = 17`` (``AlignStallMseShift``), which is
+half of the training level squared (``512^2 / 2``). The move of pair
 ``p`` has failed in window ``T`` when
 
 * ``a_p[T] = -1``,
@@ -552,18 +552,18 @@ Final choice, restart and retrain
 ``T``, or when ``state[T]`` is from DFE to refresh (5 to 9), no move is in
 flight in window ``T`` (a move decided in ``T_d`` is in flight in windows
 ``T_d + 1`` and ``T_d + 2``, and a return decided in ``T_r`` in windows
-``T_r + 1`` and ``T_r + 2``) and either ``state[T]`` is export or later (6
-to 9) or ``h_p[T] = 0`` for every pair. After a move by -1 it therefore
+``T_r + 1`` and ``T_r + 2``), no return is decided in window ``T`` and
+either ``state[T]`` is export or later (6 to 9) or ``h_p[T] = 0`` for every
+pair. After a move by -1 it therefore
 waits in the DFE state until 4,095 windows after the move or until a return
 has cleared ``h_p``, so that a pair whose move fails early in the DFE state
 still returns first. Without a move by -1 the wait never applies.
 
-No check and no return is active once ``ALIGN_DONE`` is held. A return can
-still be decided in the window in which the condition above is first met
-(for example the first DFE window), because it is not in flight there. It
-then lands at the end of the second window in which ``ALIGN_DONE`` reads 1,
-so ``ALIGN`` is final from the third window in which ``ALIGN_DONE`` reads 1.
-A retrain keeps ``a_p``, ``z_p``, ``ALIGN_DONE`` and the coefficients,
+No check and no return is active once ``ALIGN_DONE`` is held, so ``ALIGN``
+is final while ``ALIGN_DONE`` reads 1. A return decided in window ``T``
+changes ``a_p`` only at the end of ``T + 2``, so that window holds the choice
+open as well (for example a slide-back in the first DFE window after the gain
+following has ended). A retrain keeps ``a_p``, ``z_p``, ``ALIGN_DONE`` and the coefficients,
 because the equalizer is already on its alignment.
 
 A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``z_p``, ``u`` and

@@ -328,9 +328,11 @@ module lor_align
           end
         end
         // The DFE state also waits for the gain following, so that a pair
-        // failing there still returns before the choice is final
+        // failing there still returns before the choice is final. A return
+        // decided in this window holds the choice open too, because its
+        // alignment changes two windows later.
         if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && !flight &&
-            ((seq_align_state_i >= SeqExport) || (following == '0))) begin
+            (fail == '0) && ((seq_align_state_i >= SeqExport) || (following == '0))) begin
           done_q <= 1'b1;
         end
       end

@@ -220,7 +220,7 @@ package lor_pkg;
   localparam int unsigned AlignSettleW = 16;
   localparam int unsigned AlignFollowW = 12;
   localparam int unsigned AlignStallWindows = 512;
-  localparam int unsigned AlignStallMseShift = 16;
+  localparam int unsigned AlignStallMseShift = 17;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 

@@ -95,6 +95,12 @@ module lor_align_chk
       window_load && !align_all_status_o.done && (seq_align_state_i == SeqDfe) &&
       (align_slc_follow_o != '0) |=> !align_all_status_o.done);
 
+  // A return decided in a window keeps the choice open past its edge
+  a_done_waits_return :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load && !align_all_status_o.done && !restart_edge && (fail != '0) |=>
+      !align_all_status_o.done);
+
   // DFE tap 1 as the slicers read it, in slot 0
   localparam int signed TrainingTap = Pam2Level * 4;
   localparam int signed TapSlideLevel = TrainingTap - TrainingTap / 8;

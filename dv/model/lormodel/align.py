@@ -46,7 +46,7 @@ RETURN_TAPS = True
 RETURN_SHIFT = 3
 # A pair stalls when its MSE is still at least 2^STALL_MSE_SHIFT once STALL_WINDOWS
 # windows have passed since its move edge (AlignStallWindows, AlignStallMseShift)
-STALL_WINDOWS = 3584
+STALL_WINDOWS = 512
 STALL_MSE_SHIFT = 17
 
 
@@ -314,9 +314,11 @@ class Aligner:
         if counting:
             self.settle = min(self.settle + 1, SETTLE_MAX)
         flying = any(move.in_flight(T) for move in self.moves)
-        # A pair that moved by -1 may still return until export
+        # A pair that moved by -1 may still return until export, and a return
+        # decided in window T changes a_p only two windows later
         watching = RETURN_RULE and state < STATE_EXPORT and any(self.follow)
-        if STATE_DFE <= state <= STATE_REFRESH and not flying and not watching:
+        deciding = RETURN_TAPS and bool(self.returning)
+        if STATE_DFE <= state <= STATE_REFRESH and not flying and not watching and not deciding:
             self.done = True
         self.moves = [move for move in self.moves if not move.over(T)]
 

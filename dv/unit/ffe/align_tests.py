@@ -23,10 +23,10 @@ FOLLOW_WINDOWS = 4095
 # Stated DFE tap 1 under the training level (512 soft units, 2048 stated) less
 # an eighth shows a slide-back after a move by -1
 RETURN_LEVEL = 2048 - 2048 // 8
-# A pair at -1 also fails when its MSE is still at least 2^16 once the first
+# A pair at -1 also fails when its MSE is still at least 2^17 once the first
 # 512 of its 4095 follow windows are over
 STALL_WINDOWS = 512
-STALL_MSE = 1 << 16
+STALL_MSE = 1 << 17
 # FFE taps 0-4, 5-9 and 10-15 are read in slots 0, 1 and 2
 CLASS_TAPS = (5, 5, 6)
 MAIN_TAP = 4
@@ -175,9 +175,13 @@ class AlignModel:
         if w["loop_ted"] and w["freq_locked"]:
             self.settle = min(self.settle + 1, COUNT_MAX)
         flying = any(m[0] + 1 <= T <= m[0] + APPLY_DELAY for m in self.moves)
-        # The DFE state waits for the gain following of every pair
+        # The DFE state waits for the gain following of every pair, and a
+        # return decided in window T holds the choice open as well
         waiting = w["state"] < STATE_EXPORT and any(self.follow)
-        if STATE_DFE <= w["state"] <= STATE_REFRESH and not flying:
+        if STATE_DFE <= w["state"] <= STATE_REFRESH and not flying and any(returning):
+            if not self.done:
+                events.append("done_waits_return")
+        elif STATE_DFE <= w["state"] <= STATE_REFRESH and not flying:
             if waiting and not self.done:
                 events.append("done_waits")
             elif not self.done:
