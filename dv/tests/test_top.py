@@ -215,24 +215,10 @@ def test_full_10m_startup():
     run_top("top_full", "lor_full.f", "top_full", testcase="startup_10m")
 
 
-# About 16,000 windows, 5 to 25 minutes on the shared machine. Pairs 2 and 3 of
-# seed 4 and pairs 1 and 2 of seed 8 slide back after their move by -1, pair 1 of
-# seed 18 stalls at -1 and pair 0 of seed 26 slides back.
-@pytest.mark.parametrize("seed", [
-    pytest.param(4, marks=pytest.mark.xfail(
-        reason="pairs 2 and 3 return after their slide-back and follow the partner, but "
-        "pair 3 then decides about 98.8 % of its training symbols right in the model, "
-        "under the 99 % asked; the design matches the model", strict=False)),
-    8,
-    pytest.param(18, marks=pytest.mark.xfail(
-        reason="pair 1 stalls at ALIGN -1 (MSE 108,854 and DFE tap 1 2,707 at ALIGN_DONE), "
-        "is never returned and decides 86.2 % of its training symbols right from ALIGN_DONE "
-        "on; the design matches the model", strict=False)),
-    pytest.param(26, marks=pytest.mark.xfail(
-        reason="pair 0 returns after its slide-back with its depth only (MSE 167,914 at "
-        "ALIGN_DONE) and decides 92.4 % of its training symbols right from ALIGN_DONE on; "
-        "the design matches the model", strict=False)),
-])
+# About 16,000 windows, 3 to 25 minutes on the shared machine. Without the return
+# pairs 2 and 3 of seed 4, pairs 1 and 2 of seed 8 and pair 0 of seed 26 slide back
+# after their move by -1, and pair 1 of seed 18 stalls at -1.
+@pytest.mark.parametrize("seed", [4, 8, 18, 26])
 def test_align_slide(seed):
     run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_slide",
             env={"LOR_SLIDE_SEED": str(seed)})

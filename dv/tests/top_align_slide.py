@@ -89,9 +89,9 @@ class AlignSlide(LorTest):
     """Every pair but the reference pair takes its larger sample as the cursor, moves
     by -1 in the FFE state and must decide the partner's symbols from ALIGN_DONE on."""
 
-    # Two-sample seed, LOR_SLIDE_SEED. Pairs 2 and 3 slide back on seed 4 and pairs 1
-    # and 2 on seed 8. On seed 18 pair 1 stalls at -1 with an MSE above 100,000, and on
-    # seed 26 pair 0 slides back and is still far from trained at ALIGN_DONE.
+    # Two-sample seed, LOR_SLIDE_SEED. Without the return pairs 2 and 3 slide back on
+    # seed 4, pairs 1 and 2 on seed 8 and pair 0 on seed 26, and pair 1 of seed 18 stalls
+    # at -1 with an MSE above 100,000.
     seed = int(os.environ.get("LOR_SLIDE_SEED", "4"))
     data_windows = 1200
     limit = 20_000
@@ -159,7 +159,7 @@ class AlignSlide(LorTest):
                  for move in env.run.model.aligner.decisions]
         returns = list(env.run.model.aligner.returns)
         self.results["alignment moves (window, pair, step)"] = moves
-        self.results["returns after a slide-back (window, pair)"] = returns
+        self.results["returns after a failed move (window, pair)"] = returns
         self.results["ALIGN"] = align
         self.results["ALIGN_DONE from window"] = watch.done
         status = (await env.read("STATUS")).data

@@ -91,7 +91,7 @@ computation on the plant.
 | `test_held_history` (`retrain_history_ffe`, `_next`, `_dfe`, `retrain_echo_dfe`) | reduced | Short start-up to data mode on random words, every DFE tap written through the window forty windows into data, then an MSE-alarm retrain into the FFE, NEXT or DFE state. The soft output and decision of the first training index after the retrain must take the held history a(m) to a(m-23), and a history one place off must give other values. `retrain_echo_dfe` adapts the DFE from the echo state and retrains into it, and all 96 DFE taps read through the window must follow the update rule with entry k of the held history (all +1 for a residual-mode index) | 9 to 13 s processor |
 | `test_window_reference_pair` | reduced | In idle a `CTRL` write moves `REF_PAIR`, ending in each of the 12 round cycles, and a write to FFE tap 3 of the new reference pair starts in the next cycle. It must end with `PSLVERR` in its third access cycle and leave the tap as it was, and the same write to the pair that has just stopped being the reference pair must be accepted | 12 s processor |
 | `test_acquired_after_refresh` | reduced | Master role, `TED_ACQUIRE` 8, quiet and refresh of 10 windows, then the reference pair's ADC word held at 1023 into data mode so that its clip block keeps the loop from running. `STATUS` must read 0x867 in the first data window and 0x8E7 from the second, with the loop idle | 13 s processor |
-| `test_align_slide[4]`, `[8]`, `[18]`, `[26]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state, and some slide back (seeds 4, 8 and 26) or stall at -1 with a large MSE (seed 18, pair 1). When `ALIGN_DONE` sets, `ALIGN`, DFE tap 1 and `MSE_p` are read, and every pair still at -1 must hold tap 1 above 1,792 (the training level less an eighth). From `ALIGN_DONE` on every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. The MSE is not checked against the other pairs, because a healthy reference pair ends the DFE state at up to 5.3 times the median of the others in the model (seeds 1 to 40) against 7.7 times for the stalled pair. Seeds 4, 18 and 26 are expected to fail until a failed move by -1 returns with its taps. Seed 4 has pair 3 at about 98.8 % after its return, seed 18 pair 1 at 86.2 % without a return and seed 26 pair 0 at 92.4 % after a return that changed its depth only, with the design matching the model in every case | 200 to 290 s processor each, 290 to 300 s wall (seeds 18 and 26) |
+| `test_align_slide[4]`, `[8]`, `[18]`, `[26]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state, and every pair that moves returns after a stall (three returns per seed, windows 5,773 to 7,814). Without the return some of them slide back (seeds 4, 8 and 26) or stall at -1 with an MSE above 100,000 (seed 18, pair 1), and the earlier return, which changed only the deskew depth, left seeds 4, 18 and 26 under 99 % (98.9, 86.2 and 92.4 %). When `ALIGN_DONE` sets, `ALIGN`, DFE tap 1 and `MSE_p` are read, and every pair still at -1 must hold tap 1 above 1,792 (the training level less an eighth). From `ALIGN_DONE` on every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. The MSE is not checked against the other pairs, because a healthy reference pair ends the DFE state at up to 5.3 times the median of the others in the model (seeds 1 to 40, before the return took the taps back) against 7.7 times for the stalled pair | 190 to 200 s wall and 197 to 225 s processor each |
 | `test_pslverr_timing` | reduced | A monitor checks `PSLVERR` in every cycle over about 700 transfers: reads and writes that succeed, every hole of the register map, window addresses outside the blocks, partial strobes, the main tap and the pinned precursor, window accesses with `DP_READY` low and across a soft reset, back to back and after idle gaps. `PSLVERR` must be high exactly in the last cycle of each transfer that the interface's tables make an error, and low in every other cycle | 24 to 28 s |
 | `test_role_output` | reduced | `CTRL.ROLE_MASTER` written 0 to 1 and back in idle, ending in each of the 12 round cycles, between writes that must not move it. `afe_role_master_o` must change in the cycle that the copy rule gives, and equal the model's copy in every window | 7 to 9 s |
 | `test_loop_quiet` (`master_quiet`, `slave_search`, `slave_running`) | reduced | Quiet and refresh in data mode with the timing loop running. The master-role follower, the slave-role hold search and a released slave loop on a constant detector stand through quiet and refresh (the slave phase turns by the integral only), `PHASE_ACQUIRED` clears and the loop runs again in data | 9 to 17 s each |
