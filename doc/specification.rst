@@ -313,11 +313,14 @@ after a move by -1 the gain loop raises the gain faster than DFE tap 1 can
 follow, and while the error is still large the slicer then falls back to the
 old alignment. In the double-precision model on the 1 m channel, before DFE
 tap 1 followed the gain (see The move), one of three pairs moved at an MSE of
-about 40 dB (10,000 soft units squared) slid back that way, while all three held their new alignment when moved under the
-reset level of 2^10 (30 dB). The wait costs little. In the bit-exact model on
-the same channel the pairs reach the level 23,000 to 29,000 windows after
-the reference loop has settled, and with ``LEVEL`` 0 they move right after
-the settle time instead but end only 0.1 to 0.2 dB better in data mode.
+about 40 dB (10,000 soft units squared) slid back that way, while all three
+held their new alignment when moved under the reset level of 2^10 (30 dB).
+The wait costs little. In the bit-exact model on the 1 m half-skew channels
+of seeds 1 to 3, ``LEVEL`` 0 moves the pairs right after the settle time,
+30,000 to 43,000 windows before they reach the reset level. They hold the
+move and end 0.5 to 0.9 dB better in data mode on seeds 1 and 3 and 0.5 to
+2.5 dB worse on seed 2 (``dv/targets/README.rst``, Return after a failed
+move).
 
 The reference loop has settled in window ``T`` when
 
