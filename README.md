@@ -197,8 +197,8 @@ taken on the channel before it.
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
 | Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,079 um2 (0.1411 mm2), per unit below | `make synth` |
 | Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +76.1 ps, from the sequencer state to the look-ahead sums of `lor_slicer` | `make synth` |
-| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,147.3 ps and removal +4,874.5 ps, with 65,749 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +875.1 ps, removal at least +29.3 ps) | `make synth`, `make pnr` |
-| Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on 239a7e0), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,147.3 ps and removal +4,874.5 ps, with 65,749 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +821.8 ps, removal at least +26.4 ps) | `make synth`, `make pnr` |
+| Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on bd640af), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
@@ -236,7 +236,7 @@ miss. It shows only that the nets must be buffered, and the buffered figure
 needs a placed `lor_top`, which has not been made. The laid-out units take
 their `rst_ni` with a 500 ps input delay, which gives the top-level reset
 tree 30 % of the period, and meet recovery with +1,057.4 ps (`lor_seq`) and
-+875.1 ps (`lor_align`) at WC.
++821.8 ps (`lor_align`) at WC.
 
 Before the slot copies the worst paths ran from the slot counter of
 `lor_afe_if` (`slot_q[0]`) into the last carry-save level of the echo
@@ -301,7 +301,7 @@ the end, every net routed with no DRC violation and no negative slack:
 | Unit | Size | Commit | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Power WC / BC (mW) | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | lor_seq | reduced (the same RTL as full) | 8046aa1 | 3,159 | 967 | 441.0 | 60 % | +65.8 / +386.5 | +33.6 / +17.8 | +1,057.4 / +1,112.3 | +42.5 / +29.3 | 0.55 / 0.88 | 12 min |
-| lor_align | full | 239a7e0 | 2,799 | 1,056 | 410.0 | 47 % | +384.3 / +537.2 | +43.9 / +21.9 | +875.1 / +1,026.8 | +56.2 / +36.2 | 0.51 / 0.82 | 19 min |
+| lor_align | full | bd640af | 2,774 | 1,060 | 413.0 | 47 % | +361.2 / +526.0 | +45.2 / +24.4 | +821.8 / +1,002.9 | +45.8 / +26.4 | 0.54 / 0.86 | 9 min |
 
 The worst setup and hold paths of `lor_seq` are its feed-throughs from
 `cfg_i` to the outputs (`seq_all_loop_o`, `seq_lms_group_o`), which carry the
@@ -314,11 +314,12 @@ removal at WC by 4.5 ps at a reset pin and hold at BC by 0.6 ps at
 +0.6 ps) on the estimated parasitics, so the repair margin was raised to
 20 ps, and the second run passed.
 
-`lor_align` was laid out with the slide-back return and its return flag. An
-earlier run on its RTL before the slide-back rule, with a hold repair margin
-of zero, met every check too (2,320 cells, hold +7.4 / +9.1 ps, removal
-+26.8 / +22.3 ps). Detailed routing takes most of the time (7 of the 12
-minutes of `lor_seq` and 10 of the 19 minutes of `lor_align`), and `lor_ffe`
+`lor_align` was laid out with the return after a failed move, which goes
+through the move pipeline with its own undo flag. Its previous layout, with
+the depth-only return (239a7e0, 2,799 cells), met every check too, with
+recovery +875.1 / +1,026.8 ps and removal +56.2 / +36.2 ps. Detailed routing
+takes most of the time (7 of the 12 minutes of `lor_seq` and 4 of the 9
+minutes of `lor_align`, which ran beside a full-size `make synth`), and `lor_ffe`
 and the larger units were not started. The `lor_ffe` run of an earlier
 landing passed floorplan (5,843 um2, 52 %, +1.3 ps setup slack at WC) under
 the previous constraints and was not finished.
