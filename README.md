@@ -187,7 +187,7 @@ taken on the channel before it.
 | Master role, far-end step across the symbol boundary in data mode | link held, SNR dip and recovery reported | 1 m, far-end drift of one code every 1,024 windows: PASS both ways, a forward crossing (dip 1.4 / 4.2 / 2.6 / 4.3 dB at the crossing) and a backward one (0.5 / 1.1 / 0.6 / 1.8 dB) in data with 0 % errors at the end, though the SNR stays 5 to 13 dB under its level before the drift while the far end keeps moving. 30 m, the same drift: PASS, one forward crossing in data with 0 % errors, dip 2.0 / 2.8 / 1.2 / 0.9 dB at the crossing and back within 1 dB 46,080 windows later. A drift of one code every 256 windows or a step of 0.27 to 0.39 UI: FAIL at 30 and 100 m. 1 m, the script's default steps on seeds 1 to 3 (+0.54, +0.45 and -0.28 UI): FAIL, each start-up reaches data with no symbol errors, the code does not cross and 93 to 94 % of the symbols are wrong at the end. 100 m with this landing's reset values: FAIL, the master-role start-up never reaches a working link (the code walks 712, 257, 903 and 823 through the FFE, NEXT and DFE states), the export check restarts it and no data state comes within 408,000 windows | `master_100m.py --length 1 --start-offset 0.29 --drift 1024 --direction forward` (and `--start-offset -0.44 --direction backward`), `master_100m.py --length 30 --start-offset 0.29 --drift 1024`, `master_100m.py --length 1 --seed 1` (to 3), `master_100m.py --drift 1024 --after 10000` |
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 and -100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with the acquisition start and gear step scaled to the shortened echo state (315 s for the three) | `make test` (`dv/targets/test_link.py`) |
-| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. The slow `test_align_depths` moves pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (both on this landing's final RTL, 1,244 and 1,171 s). `test_align_short` in `make test` makes the same moves bit-exact but pair 1 does not retrain (expected to fail, see the known issues). Further cases pin documented timings directly, beside the model: `PSLVERR` in every cycle, the role output, window accesses around the first strobe, `PAIR_MAP` of a window request, the gain and the copy at window 0, the windows from which the counters count, the switch window across a retrain, the timing loop in quiet and refresh, the follow write-back at a second move, a depth change before a FIFO is filled and the reference pair's tap 3 (`dv/tb/README.md`) | `make test`, `make test-full` |
+| Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. The slow `test_align_depths` moves pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (both on this landing's final RTL, 1,244 and 1,171 s). `test_align_short` in `make test` makes the same moves bit-exact but pair 1 does not retrain (expected to fail, see the known issues). `test_align_slide` runs the two-sample stimulus on seeds 4, 8, 18 and 26, where moves by -1 slide back or stall, and every pair returns after its failed move and every lane follows the partner from `ALIGN_DONE` on (seeds 4, 18 and 26 failed with the depth-only return). Further cases pin documented timings directly, beside the model: `PSLVERR` in every cycle, the role output, window accesses around the first strobe, `PAIR_MAP` of a window request, the gain and the copy at window 0, the windows from which the counters count, the switch window across a retrain, the timing loop in quiet and refresh, the follow write-back at a second move, a depth change before a FIFO is filled and the reference pair's tap 3 (`dv/tb/README.md`) | `make test`, `make test-full` |
 | Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). Not re-run on this landing's RTL, which changed the canceller slot selects, the alignment check and the LMS step rounding | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
@@ -353,7 +353,7 @@ every layout above comes from the flow alone.
 | Pairs half a symbol behind the reference pair miss the SNR criterion at 30 m, and at 100 m on seed 3 | Data mode holds at every length on seeds 1 to 3. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 miss by up to 3.1 dB (seed 2), and the double-precision model misses too (pairs 2 and 3 of seed 1 by 0.7 and 0.3 dB). The gap is the FFE's adaptation: a first precursor left at the timing target on pairs that adapt tap 3 (1.6 to 2.4 dB) and a tail not shortened past the precoder taps (0.9 to 1.6 dB), located with `stages.py`. An FFE `MU_TRACK` of 10 instead of 12 made 30 m seed 1 pass, but it was tried on that channel only and the reset value is unchanged (`dv/targets/README.rst`, The 30 m gap). At 100 m pair 2 of seed 3 misses by 0.7 dB |
 | `test_align_short` fails: its pair 1 moves by -1 and does not retrain | After a move by -1 DFE tap 1 now follows the gain in eighths for 4,095 windows (specification, The move), which made the reduced `pair_skew_link` stimulus hold at 7 of 7 start windows in the model (3 of 7 before) and the 1 m half-skew runs pass. In `test_align_short` pair 1 still decides only 69 % of the partner's symbols right (45 % before), bit-exact with the model. In the model the starts that still fail have a pair that moves late (4,000 windows before data) or never, which the rule cannot help (`dv/targets/README.rst`, A rising gain after a move by -1). The test passed before the LMS rounding change. The slicer unit bench has no case of the rule yet, and the checker of `lor_align` covers only its 4,095 windows (`a_follow_windows`), not the scaling, so the scaling is checked only by that top-level run and the rest of `make test`. `test_align_plus` reaches a move by +1 at `SKEW` 0 and 12, bit-exact, but with `PLUS` 2 only, and the moved pairs' gain runs down to 0 (7 % right), so it is marked expected to fail too. No model run reached a move by +1 at the reset `PLUS` |
 | Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). R6-1 and R6-4 apply to a return after a failed move as to a move. Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
-| `test_align_slide[4]` fails: pair 3 decides about 98.8 % of its training symbols right after its return | On the two-sample stimulus of seed 4 pairs 2 and 3 slide back after their move by -1. Both now return to `ALIGN` 0 and their lanes follow the partner, but in the model pair 3 then decides 98.80 % of its training symbols right against the 99 % the test asks (`dv/targets/README.rst`, Return after a slide-back). Seed 5 pair 3, which never slides back, misses the same way in the model runs (98.55 %). `test_align_slide[8]`, whose pairs 1 and 2 slide back and return, passes |
+| The stall test also returns moves by -1 that would have held | The test asks for an MSE of at least `2^17` from 512 windows after the move edge. On the two-sample stimulus of `dv/targets/two_sample.py` (reduced, near scale 1.0, seeds 1 to 24) 42 of the 60 moves by -1 return, 41 of them on the stall test, and 21 of those had held with the depth-only return, because with `MSE_CTRL` 6 the 64-window average of a held move still runs above that level for hundreds of windows. Every returned pair then trains on its old alignment and every lane follows the partner (24 of 24 seeds, 17 before), and on the four seeds of `test_align_slide` every move returns. No level and grace separated the held moves from the two true stalls of those seeds (`dv/targets/README.rst`, Return after a failed move). The 1 m half-skew runs of `snr.py` at the reset `LEVEL` and at `LEVEL` 0 make no return. No full-size run stalls, so the stall test has run at reduced size only |
 | A pair that returns after a failed move keeps its old alignment until a start-up restart | The return flag keeps the pair's check off, because the returned taps bring back the precursor that asked for the move. With the earlier return, which changed only the depth, a pair without the flag moved and slid back a second time and lost the training time (96.91 % right on seed 3 of the two-sample runs). On the specification's 1 m example that alignment is the worse one, with the cursor on the larger sample and a precursor the FFE must cancel |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
