@@ -139,21 +139,21 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's code (d6fd57e) from a fresh clone with an empty HOME and
-`CI=true`, with nothing else running on the machine. Every step passed in
-1,352 s (22.5 min), against 1,797 s for the previous landing's run beside a
-full-size `make synth`. This landing's new top-level tests sit in the two
-groups that had the most room.
+this landing's code (bb69eee) from a fresh clone with an empty HOME and
+`CI=true`, beside a full-size `make synth` and the slow tests of
+`make test-full`. Every step passed in 1,378 s (23.0 min), against 1,352 s
+for the previous landing's run with nothing beside it. The two new seeds of
+`test_align_slide` went into groups top-e and top-g.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
-| install | 3 s | pinned packages present |
-| lint and elaboration | 274 s | clean |
-| first build of the reduced `lor_top` | 274 s | self-check passed |
-| formal | 274 s | seven proof and cover tasks passed |
-| mutants | 587 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 1,309 s | 536 passed, 5 expected failures |
-| unit benches and top-level groups | 1,352 s | every group passed, the slowest in 1,061 s with one expected failure |
+| install | 2 s | pinned packages present |
+| lint and elaboration | 173 s | clean |
+| first build of the reduced `lor_top` | 173 s | self-check passed |
+| formal | 173 s | seven proof and cover tasks passed |
+| mutants | 436 s | 28 of 30 killed, the two waived rows survived |
+| model tests | 937 s | 551 passed, 5 expected failures |
+| unit benches and top-level groups | 1,378 s | every group passed, the slowest in 1,192 s with one expected failure |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
@@ -195,17 +195,17 @@ taken on the channel before it.
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,079 um2 (0.1411 mm2), per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +76.1 ps, from the sequencer state to the look-ahead sums of `lor_slicer` | `make synth` |
-| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -397,147.3 ps and removal +4,874.5 ps, with 65,749 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +821.8 ps, removal at least +26.4 ps) | `make synth`, `make pnr` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,999 um2 (0.1420 mm2), per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +110.4 ps, from the sequencer state to the look-ahead sums of `lor_slicer` | `make synth` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -400,383.3 ps and removal +4,874.5 ps, with 66,285 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +821.8 ps, removal at least +26.4 ps) | `make synth`, `make pnr` |
 | Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on bd640af), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below was made on this landing's RTL, constraints and scripts (unchanged
-since 6d3a8d4) and took 93 minutes on the shared machine. The setup figures
+run below was made on this landing's RTL (bd640af, whose RTL the later
+commits do not change) and took 71 minutes on the shared machine. The setup figures
 per unit come from the run's own summary, which leaves the reset pins out of
 the setup endpoints. The flow flattens `lor_align`, whose cells count under
 the glue of `lor_top`.
@@ -213,24 +213,24 @@ the glue of `lor_top`.
 | Unit | Area (um2) | Sequential (um2) | Worst setup slack (ps) |
 | --- | --- | --- | --- |
 | lor_ec | 41,112 | 7,995 | +328.2 |
-| lor_lms | 36,091 | 8,621 | +240.5 |
-| lor_next | 29,691 | 6,474 | +474.8 |
-| lor_slicer | 10,986 | 2,456 | +76.1 |
-| lor_afe_if | 8,808 | 4,439 | +231.8 |
-| lor_ffe | 6,115 | 1,495 | +462.1 |
-| lor_rxfront | 3,342 | 730 | +523.8 |
+| lor_lms | 36,429 | 8,621 | +247.4 |
+| lor_next | 29,691 | 6,474 | +478.3 |
+| lor_slicer | 11,278 | 2,489 | +110.4 |
+| lor_afe_if | 8,808 | 4,439 | +174.5 |
+| lor_ffe | 6,429 | 1,662 | +477.4 |
+| lor_rxfront | 3,327 | 730 | +518.8 |
 | lor_mon | 2,084 | 560 | +411.5 |
-| lor_csr | 1,112 | 590 | +706.5 |
-| lor_ted | 1,024 | 256 | +433.6 |
-| lor_seq | 377 | 52 | +379.8 |
-| lor_align and glue of lor_top | 339 | 96 | +395.8 (lor_align), +155.7 (top-level ports) |
-| Total | 141,079 (0.1411 mm2) | 33,763 | +76.1 |
+| lor_csr | 1,116 | 590 | +738.4 |
+| lor_ted | 1,020 | 256 | +376.4 |
+| lor_seq | 370 | 52 | +437.5 |
+| lor_align and glue of lor_top | 336 | 99 | +333.6 (lor_align), +164.3 (top-level ports) |
+| Total | 141,999 (0.1420 mm2) | 33,967 | +110.4 |
 
 Recovery and removal are timed at every reset pin. Before placement each
 synchronizer drives its reset pins through one net with no buffer, and the
-datapath synchronizer's net is a single `INVx1` with 65,749 pins, for which
-OpenSTA extrapolates 297 ns. The worst recovery slack is therefore
--397,147.3 ps on the datapath reset and -8,055.6 ps on the `lor_csr` reset,
+datapath synchronizer's net is a single `INVx1` with 66,285 pins, for which
+OpenSTA extrapolates 299 ns. The worst recovery slack is therefore
+-400,383.3 ps on the datapath reset and -8,055.6 ps on the `lor_csr` reset,
 and the worst removal slack is +4,874.5 ps. This is a
 miss. It shows only that the nets must be buffered, and the buffered figure
 needs a placed `lor_top`, which has not been made. The laid-out units take
@@ -247,8 +247,10 @@ loads a one-hot slot register per four lanes from the next slot, marked
 `keep`, so the counter drives about 230 registers instead. The worst path of
 the whole design now runs from the sequencer state into the look-ahead sums of
 `lor_slicer`, which take the decision history by the slicer mode of their
-window (+76.1 ps), and the worst top-level port path is the APB read data
-(+155.7 ps).
+window (+110.4 ps), and the worst top-level port path is the APB read data
+(+164.3 ps). The return after a failed move added about 800 um2 to
+`lor_slicer` and `lor_ffe`, most of it the third input of the DFE tap
+muxes and the saved copies.
 
 ### Layout
 
@@ -365,7 +367,7 @@ every layout above comes from the flow alone.
 | The channel's far-end pulse table keeps 96 taps built on a 384-symbol grid and drops the slow skin-effect tail of the longer cables | The dropped part is -84.2, -51.7 and -35.7 dB of the far-end pulse energy at 1, 30 and 100 m (seed 1), nearly all of it past what the FFE and DFE reach, so the channel hides residual ISI of about -40 to -46 dB against the cursor at 100 m after the equalizer. A table of 3,072 taps on an 8,192-symbol grid keeps it to -60.8 dB and left the 100 m start-up passing (symbol errors 0.20 / 0 / 0 / 0.57 %, SNR 29.53 / 32.06 / 34.30 / 28.22 dB), but the channel's block path then took about 100 s for 400,000 words against the 60 s of `test_block_generation_is_fast`, so it is not in. `test_plant_keeps_the_far_end_to_60_db` marks 30 and 100 m expected to fail |
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
-| Reset recovery is not met in `make synth` | Before placement each reset synchronizer drives its reset pins through one unbuffered net, and OpenSTA gives the datapath reset (65,749 pins on one `INVx1`) a recovery slack of -397,147.3 ps and the `lor_csr` reset -8,055.6 ps (see Area and timing per unit). The buffered figure needs a placed `lor_top`, which does not fit the machine. The laid-out `lor_seq` and `lor_align` meet recovery and removal at both corners with their `rst_ni` taken 500 ps after the clock edge |
+| Reset recovery is not met in `make synth` | Before placement each reset synchronizer drives its reset pins through one unbuffered net, and OpenSTA gives the datapath reset (66,285 pins on one `INVx1`) a recovery slack of -400,383.3 ps and the `lor_csr` reset -8,055.6 ps (see Area and timing per unit). The buffered figure needs a placed `lor_top`, which does not fit the machine. The laid-out `lor_seq` and `lor_align` meet recovery and removal at both corners with their `rst_ni` taken 500 ps after the clock edge |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and the larger units were not started on the shared machine. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on the previous landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
