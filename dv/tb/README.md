@@ -105,7 +105,7 @@ computation on the plant.
 | `test_reference_tap_pinned_in_idle`, `test_reference_tap_released_in_training` | reduced | FFE tap 3 of pair 0 written while pair 1 is the reference pair, then `REF_PAIR` moved to pair 0 and back in idle. Every lane's soft value is checked against an idle FFE computed in the test and the tap reads 0 from the window whose copy holds the new `REF_PAIR`. The second case then trains on 3 m and must equal, from the pin on, a model that never took the write, with pair 0's tap 3 adapted from 0 | 5 s and 41 to 47 s |
 | `test_clip_freeze` | reduced | A clip burst in round phase 2 on pair 1 in the DFE phase. No tap of the pair moves while it is frozen and every tap moves in the round after | 28 s |
 | `test_diag_reflections` | reduced | Connectors at 2.5 m (head bank) and 7 m (tail bank), two searches after 5,000 echo windows checked against the channel's placed reflections | 66 s |
-| `test_diag_reflections_full` (slow) | full | The same with connectors at 10 m and 60 m of a 100 m link | not run |
+| `test_diag_reflections_full` (slow) | full | The same with connectors at 10 m and 60 m of a 100 m link | fails (expected): pair 3 reads `DIAG_TAP` 127 against the channel peak at 126, 477 s of simulation |
 | `test_full_100m_30k` (slow) | full | The first 30,000 windows on the 100 m channel | 7 to 17 min |
 | `test_full_10m_startup` (slow) | full | Reset to data mode on the 10 m channel with short phases | about 6 min |
 
