@@ -235,19 +235,16 @@ def test_straddling_updates_are_skipped():
     assert (held[moved]["ffe"][2] != held[decided + 31]["ffe"][2]).any()
 
 
-def test_window_write_in_the_move_slots_is_carried():
-    run = Run(align_config(), keep_coefficients=True)
-    preload(run, -2000)
-    decided = FFE_FIRST + 3
-    step_quiet(run, decided)
-    # A postcursor tap whose slot falls in one of the two windows before the move edge
+def check_carried_write(run, decided):
+    """A window write to an FFE postcursor tap of PAIR whose slot falls in one of the two
+    windows after `decided`, the window of a move or return, waits one round."""
     for tap in range(MAIN + 1, 16):
         access = run.model.coef_request(0xA000 + 0x40 * PAIR + 4 * tap, True, 0x1234,
                                         window=decided, slot=0)
         if decided + 1 <= access.slot_window <= decided + 2:
             break
     else:
-        pytest.fail("no FFE tap has its slot in the move windows")
+        pytest.fail(f"no FFE tap has its slot in windows {decided + 1} and {decided + 2}")
     planned = access.slot_window
     step_quiet(run, 24)
     assert access.slot_window == planned + 4
@@ -256,6 +253,14 @@ def test_window_write_in_the_move_slots_is_carried():
     # The word is the whole register, guard bits included
     assert held[landed]["ffe"][PAIR, tap] == 0x1234
     assert held[landed - 1]["ffe"][PAIR, tap] != 0x1234
+
+
+def test_window_write_in_the_move_slots_is_carried():
+    run = Run(align_config(), keep_coefficients=True)
+    preload(run, -2000)
+    decided = FFE_FIRST + 3
+    step_quiet(run, decided)
+    check_carried_write(run, decided)
 
 
 @pytest.mark.parametrize("skew", [0, 12])

@@ -8,8 +8,8 @@ from lorfloat import FloatModel
 from lormodel import align
 from lormodel.align import Aligner, Move
 from model_drive import Run
-from test_model_align import MAIN, MAIN_REGISTER, MOVED_WINDOW, PAIR, align_config, preload, \
-    step_quiet
+from test_model_align import MAIN, MAIN_REGISTER, MOVED_WINDOW, PAIR, align_config, \
+    check_carried_write, preload, step_quiet
 
 DECIDED = MOVED_WINDOW - 3
 BLOCK_END = DECIDED + 29
@@ -128,20 +128,7 @@ def test_window_write_in_the_return_slots_is_carried():
     T = len(run.out)
     step_quiet(run, 1)
     assert run.model.aligner.returns == [(T, PAIR)]
-    for tap in range(MAIN + 1, 16):
-        access = run.model.coef_request(0xA000 + 0x40 * PAIR + 4 * tap, True, 0x1234,
-                                        window=T, slot=0)
-        if T + 1 <= access.slot_window <= T + 2:
-            break
-    else:
-        pytest.fail("no FFE tap has its slot in the return windows")
-    planned = access.slot_window
-    step_quiet(run, 24)
-    assert access.slot_window == planned + 4
-    held = run.coefficients
-    landed = planned + 4 + 2
-    assert held[landed]["ffe"][PAIR, tap] == 0x1234
-    assert held[landed - 1]["ffe"][PAIR, tap] != 0x1234
+    check_carried_write(run, T)
 
 
 def test_return_moves_the_lane_back():
