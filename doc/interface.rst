@@ -499,8 +499,11 @@ return decided in window ``T``, ``ALIGN`` changes from window ``T + 3``, the
 pair's FFE and DFE window writes whose slots fall in ``T + 1`` or ``T + 2``
 are carried, and a read in ``T + 2`` returns the register before the change.
 ``ALIGN`` is final while ``STATUS.ALIGN_DONE`` reads 1, because a window in
-which a return is decided does not set ``ALIGN_DONE``. ``ALIGN_DONE`` reads 1 from the fourth window of the export state at
-the latest.
+which a return is decided does not set ``ALIGN_DONE``. The DFE state ends
+only when no move or return is in flight, so ``ALIGN`` and the DFE taps do
+not change from the first export window on. ``ALIGN_DONE`` reads 1 from the
+first export window, or from the second when a returned pair is still waiting
+for its retry at the end of the DFE state.
 
 A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start
 high for exactly one window, the window in which that write takes effect

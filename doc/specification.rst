@@ -286,11 +286,15 @@ state. The +1 side needs no such condition, since a sharpening filter never
 puts a precursor above the main tap.
 
 The check of pair ``p`` is active in window ``T`` when ``ENABLE`` is set,
-``p`` is not ``CTRL.REF_PAIR``, ``state[T]`` is FFE (3) or NEXT (4), the
-reference loop has settled (below), ``LEVEL`` is 0 or ``MSE_p[T] < 2^LEVEL``,
-``ALIGN_DONE`` is not held, the pair's return flag ``z_p`` is 0 (see Return
-after a failed move) and ``T`` lies outside the block of a move or return of
-that pair.
+``p`` is not ``CTRL.REF_PAIR``, the reference loop has settled (below),
+``LEVEL`` is 0 or ``MSE_p[T] < 2^LEVEL``, ``ALIGN_DONE`` is not held, ``T``
+lies outside the block of a move or return of that pair, no return of the
+pair is decided in window ``T``, and either
+
+* the pair's return count ``z_p`` is 0 (see Return after a failed move) and
+  ``state[T]`` is FFE (3) or NEXT (4), or
+* ``z_p`` is 1, ``a_p[T] = 0``, ``state[T]`` is FFE, NEXT or DFE (3 to 5)
+  and ``MSE_p[T] < 2^R_retry`` (the retry, see Return after a failed move).
 A dwell counter ``k_p`` (16 bits, reset 0) counts the consecutive
 active windows that ask for a direction:
 
@@ -525,8 +529,8 @@ window write that lands on a saved tap between the two edges is lost,
 because the return restores the older copy.
 
 A return sets ``h_p[T_r + 1] = 0`` (in place of the count-down), which ends
-the gain following, ``k_p[T_r + 1] = 0`` and the pair's return flag
-``z_p[T_r + 1] = 1`` (1 bit, reset 0). The check of the pair is not active in
+the gain following, ``k_p[T_r + 1] = 0`` and the pair's return count
+``z_p[T_r + 1] = min(z_p[T_r] + 1, 2)`` (2 bits, reset 0). The check of the pair is not active in
 window ``T_r``, so it decides no move there. In window ``T_r`` itself the
 follow rule still acts on ``h_p[T_r]``, and its write-back lands at the edge
 that ends ``T_r + 1``, before the return edge. The block keeps a second
@@ -534,50 +538,85 @@ return from being decided in ``T_r + 1`` and ``T_r + 2``, where ``a_p`` still
 reads -1, and it keeps the return edge away from every move edge of the
 same pair.
 
-The check of a pair whose ``z_p`` is set is never active, so the pair keeps
-its old alignment until a start-up restart. The copies bring back the
-precursor that asked for the move, so without the flag the check would soon
-ask for -1 again and move the pair once more (figures:
-``dv/targets/README.rst``, Return after a failed move). A move by +1 has no
-return, since it delays the whole trained filter and the pair decides as it
-did before.
+A failed move leaves the pair on the alignment that the check moved it off,
+and on a channel like the 1 m example that alignment cannot carry data. With
+the cursor on the larger sample the smaller one is a precursor of 0.55 of
+the cursor, and the four precursor taps leave about ``0.55^5`` of it, an MSE
+floor near 600. So a pair that has returned once is moved again, once, after
+it has trained on its old alignment. With ``z_p = 1`` and ``a_p = 0`` the
+check of the pair waits for ``MSE_p < 2^R_retry`` with ``R_retry = 12``
+(``AlignRetryMseShift`` in ``lor_pkg``), an error of an eighth of the
+training level, and stays open through the DFE state, because a return often
+comes late in the NEXT state or in the DFE state. The copies bring back the
+precursor that asked for the move, so the check asks for -1 again as soon as
+the error allows. The retry is a move by -1 like any other, with its own
+copies, gain following, stall and slide-back tests and, should it fail as
+well, its own return, after which ``z_p = 2`` keeps the check of the pair off
+until a start-up restart. The failures come from moving while the error is
+still large (``LEVEL`` 0 or a high ``LEVEL``). Under ``2^R_retry`` the moves
+of the two-sample runs held, and the level lies well above the floor of the
+old alignment, so a returned pair reaches it (``dv/targets/README.rst``,
+Retry after a return). A ``LEVEL`` under 12 applies to the retry as well.
+The single retry bounds the moves of a pair to two by -1 in a start-up,
+which bounds the wait of the DFE state below. A move by +1 has no return,
+since it delays the whole trained filter and the pair decides as it did
+before.
 
 Per pair the return needs the copies (5 FFE and 1 DFE registers of 22 bits),
-the comparator on the stated tap 1, the MSE comparator and the compare on
-``h_p``, the flag ``z_p``, a term in the next-state logic of ``a_p``, ``h_p``
-and ``k_p``, and the return's inputs on the register muxes of the FFE and
-DFE. A run without a move by -1 never has ``a_p = -1``, so it is unchanged.
+the comparator on the stated tap 1, the MSE comparators of the stall test and
+the retry and the compare on ``h_p``, the flag ``z_p``, a term in the
+next-state logic of ``a_p``, ``h_p`` and ``k_p``, and the return's inputs on
+the register muxes of the FFE and DFE. A run without a move by -1 never has
+``a_p = -1``, so it is unchanged.
 
 Final choice, restart and retrain
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
+The alignment is *quiet* in window ``T`` when no move or return of any pair
+is decided in window ``T`` or in flight in it (a move decided in ``T_d`` is
+in flight in windows ``T_d + 1`` and ``T_d + 2``, and a return decided in
+``T_r`` in windows ``T_r + 1`` and ``T_r + 2``) and ``h_p[T] = 0`` for every
+pair. A pair *waits for a retry* in window ``T`` when ``z_p[T] = 1`` and
+``a_p[T] = 0``.
+
 ``STATUS.ALIGN_DONE`` is held in window ``T + 1`` when it is held in window
-``T``, or when ``state[T]`` is from DFE to refresh (5 to 9), no move is in
-flight in window ``T`` (a move decided in ``T_d`` is in flight in windows
-``T_d + 1`` and ``T_d + 2``, and a return decided in ``T_r`` in windows
-``T_r + 1`` and ``T_r + 2``), no return is decided in window ``T`` and
-either ``state[T]`` is export or later (6 to 9) or ``h_p[T] = 0`` for every
-pair. After a move by -1 it therefore
-waits in the DFE state until 4,095 windows after the move or until a return
-has cleared ``h_p``, so that a pair whose move fails early in the DFE state
-still returns first. Without a move by -1 the wait never applies.
+``T``, or when ``state[T]`` is from DFE to refresh (5 to 9), the alignment
+is quiet in window ``T`` and either ``state[T]`` is export or later (6 to 9)
+or no pair waits for a retry. After a move by -1 it therefore waits in the
+DFE state until 4,095 windows after the move or until a return has cleared
+``h_p``, so that a pair whose move fails early in the DFE state still
+returns first, and a returned pair keeps the check open until its retry or
+the end of the DFE state. Without a move by -1 the wait never applies.
+
+The DFE state waits for the alignment as well. It ends, by either rule of
+the sequencer, only at the edge that ends a window in which the alignment is
+quiet (see Sequencer), so every move and return of the start-up lands in the
+DFE state at the latest, and DFE tap 1 has stopped following the gain.
+Export therefore begins with the DFE taps and ``ALIGN`` that the data switch
+and the partner's precoder will use. The wait ends at most 4,098 windows
+after the decision of the last move by -1, or three windows after a return
+that leaves no other pair following. A move by -1 in the DFE state is a
+retry, and every pair has at most one, so the DFE state outlasts its
+duration by at most ``4 * 4,098`` windows (the gain following of a move from
+the NEXT state and the three retries one after another).
 
 No check and no return is active once ``ALIGN_DONE`` is held, so ``ALIGN``
-is final while ``ALIGN_DONE`` reads 1. A return decided in window ``T``
-changes ``a_p`` only at the end of ``T + 2``, so that window holds the choice
-open as well (for example a slide-back in the first DFE window after the gain
-following has ended). A retrain keeps ``a_p``, ``z_p``, ``ALIGN_DONE`` and the coefficients,
-because the equalizer is already on its alignment.
+is final while ``ALIGN_DONE`` reads 1. ``ALIGN_DONE`` reads 1 from the first
+export window, or from the second when a pair still waits for a retry at the
+end of the DFE state. No check and no return is active in export either, so
+``ALIGN`` does not change from the first export window on. A retrain keeps
+``a_p``, ``z_p``, ``ALIGN_DONE`` and the coefficients, because the equalizer
+is already on its alignment.
 
 A start-up restart clears ``a_p``, ``k_p``, ``h_p``, ``z_p``, ``u`` and
 ``ALIGN_DONE`` at the edge that ends the restart window ``W``, so they read
 their reset values from window ``W + 1``. The coefficients are not moved back, since the clear round
 zeroes them. A move or return whose edge is the end of ``W`` or later
 (decided in ``W - 2`` or later) is dropped, but its block and its carry
-still apply. A move needs the FFE or NEXT state and a return the FFE, NEXT
-or DFE state, and the FFE state begins at least 20 windows after ``W`` (the
-19 windows of the AGC state after a restart and one echo window), so neither
-falls into the clear round.
+still apply. A move needs the FFE, NEXT or (a retry) DFE state and a return
+the FFE, NEXT or DFE state, and the FFE state begins at least 20 windows after
+``W`` (the 19 windows of the AGC state after a restart and one echo window),
+so neither falls into the clear round.
 
 Slicer
 ------
@@ -1243,8 +1282,8 @@ The states and their order are idle (0), AGC (1), echo (2), FFE with timing
 ``state[0]`` is idle. The sequencer leaves idle when ``CTRL.START`` is set.
 The AGC phase lasts its programmed number of windows. The four adaptation
 phases take their duration as a maximum and end earlier once every pair has
-converged. At the end of the DFE phase the sequencer either exports or starts
-again from AGC.
+converged. The DFE phase also waits until the symbol alignment is quiet. At
+its end the sequencer either exports or starts again from AGC.
 
 .. list-table::
    :header-rows: 1
@@ -1344,6 +1383,19 @@ shorter than ``S`` exports unchecked because its average still carries the
 residual-mode errors of the AGC and echo phases. With 600-window phases on
 the 1 m channel, for example, the averages still read about 400,000 at the
 end of the DFE phase, which would restart every shortened start-up.
+
+The DFE phase ends at an edge given by either rule only when the symbol
+alignment is quiet in window ``T`` (Symbol alignment, Final choice, restart
+and retrain). Otherwise the state stays DFE, the counter runs on, and the
+phase ends at the first later edge whose window is quiet, where both rules
+are evaluated again on the values held in that window. For example, with
+``DURATION_DFE`` of 1 and a move by -1 decided in the last NEXT window
+``T_n``, the DFE state lasts until ``h_p`` of the pair has run out, 4,095
+windows after the move edge, or until a return three windows after the
+return decision. A move by +1 decided there keeps it for the windows
+``T_n + 1`` to ``T_n + 2`` only, so it ends at the edge that ends
+``T_n + 3``. Without a move or return near its end the DFE phase keeps its
+exact duration.
 
 Start-up restart
 ~~~~~~~~~~~~~~~~
@@ -1487,7 +1539,8 @@ Physical pair ``p`` slices in data mode from index
 ``n_p = T_a + 32 - 12 - d_p + a_p`` on, with ``d_p`` the clamped ``SKEW``
 and ``a_p`` the alignment held in window ``T_a``, and the errors of indices
 ``n_p`` to ``n_p + 23`` are not qualified. The alignment is final by then,
-since export follows the DFE phase. A retrain keeps this window, and the first
+because the DFE phase ends only when no move or return is in flight and no
+check or return is active in export. A retrain keeps this window, and the first
 export window after the announcement is its last, so an index sliced after
 that window is qualified as usual. In the master role the pulse must not be
 sampled in the first 32 windows of the export state, because a realignment

@@ -221,6 +221,10 @@ package lor_pkg;
   localparam int unsigned AlignFollowW = 12;
   localparam int unsigned AlignStallWindows = 512;
   localparam int unsigned AlignStallMseShift = 17;
+  // A pair that returned once is moved again below this MSE, and a second
+  // return ends its check until a restart
+  localparam int unsigned AlignRetryMseShift = 12;
+  localparam int unsigned AlignReturnsW = 2;
   localparam int unsigned AnnounceLead = 32;
   localparam int unsigned SwitchWindow = 24;
 
