@@ -500,10 +500,11 @@ pair's FFE and DFE window writes whose slots fall in ``T + 1`` or ``T + 2``
 are carried, and a read in ``T + 2`` returns the register before the change.
 ``ALIGN`` is final while ``STATUS.ALIGN_DONE`` reads 1, because a window in
 which a return is decided does not set ``ALIGN_DONE``. The DFE state ends
-only when no move or return is in flight, so ``ALIGN`` and the DFE taps do
-not change from the first export window on. ``ALIGN_DONE`` reads 1 from the
-first export window, or from the second when a returned pair is still waiting
-for its retry at the end of the DFE state.
+only when no move or return is in flight, so ``ALIGN`` does not change from
+the first export window on, and every DFE read served from that window on
+returns the tap's final value. ``ALIGN_DONE`` reads 1 from the first export
+window at the latest, or from the window after it when a returned pair is
+still waiting for its retry at the end of the DFE state.
 
 A write of 1 to ``DIAG_CTRL.START`` starts a search. The datapath sees start
 high for exactly one window, the window in which that write takes effect

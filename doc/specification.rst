@@ -549,22 +549,27 @@ check of the pair waits for ``MSE_p < 2^R_retry`` with ``R_retry = 12``
 training level, and stays open through the DFE state, because a return often
 comes late in the NEXT state or in the DFE state. The copies bring back the
 precursor that asked for the move, so the check asks for -1 again as soon as
-the error allows. The retry is a move by -1 like any other, with its own
-copies, gain following, stall and slide-back tests and, should it fail as
-well, its own return, after which ``z_p = 2`` keeps the check of the pair off
-until a start-up restart. The failures come from moving while the error is
+the error allows. The retry is decided by the check like any move, and so it
+is a move by -1 with its own copies, gain following, stall and slide-back
+tests and, should it fail as well, its own return, after which ``z_p = 2``
+keeps the check of the pair off until a start-up restart. (A precursor past
+the ``PLUS`` level would make it a move by +1, which has no return.) A pair
+that returns too late to reach ``2^R_retry`` before the DFE state ends
+exports on its old alignment. The DFE state does not wait for it, because
+nothing bounds how long its error takes to come down. The export check then
+restarts the start-up when its error is above ``MSE_THRESH_DATA``. The failures come from moving while the error is
 still large (``LEVEL`` 0 or a high ``LEVEL``). Under ``2^R_retry`` the moves
 of the two-sample runs held, and the level lies well above the floor of the
 old alignment, so a returned pair reaches it (``dv/targets/README.rst``,
 Retry after a return). A ``LEVEL`` under 12 applies to the retry as well.
-The single retry bounds the moves of a pair to two by -1 in a start-up,
-which bounds the wait of the DFE state below. A move by +1 has no return,
+The single retry bounds the moves of a pair in the DFE state to one, which
+bounds the wait of the DFE state below. A move by +1 has no return,
 since it delays the whole trained filter and the pair decides as it did
 before.
 
 Per pair the return needs the copies (5 FFE and 1 DFE registers of 22 bits),
 the comparator on the stated tap 1, the MSE comparators of the stall test and
-the retry and the compare on ``h_p``, the flag ``z_p``, a term in the
+the retry and the compare on ``h_p``, the count ``z_p``, a term in the
 next-state logic of ``a_p``, ``h_p`` and ``k_p``, and the return's inputs on
 the register muxes of the FFE and DFE. A run without a move by -1 never has
 ``a_p = -1``, so it is unchanged.
@@ -577,7 +582,8 @@ is decided in window ``T`` or in flight in it (a move decided in ``T_d`` is
 in flight in windows ``T_d + 1`` and ``T_d + 2``, and a return decided in
 ``T_r`` in windows ``T_r + 1`` and ``T_r + 2``) and ``h_p[T] = 0`` for every
 pair. A pair *waits for a retry* in window ``T`` when ``z_p[T] = 1`` and
-``a_p[T] = 0``.
+``a_p[T] = 0``. The quiet alignment has nothing to do with the quiet state
+of the sequencer.
 
 ``STATUS.ALIGN_DONE`` is held in window ``T + 1`` when it is held in window
 ``T``, or when ``state[T]`` is from DFE to refresh (5 to 9), the alignment
@@ -593,17 +599,22 @@ the sequencer, only at the edge that ends a window in which the alignment is
 quiet (see Sequencer), so every move and return of the start-up lands in the
 DFE state at the latest, and DFE tap 1 has stopped following the gain.
 Export therefore begins with the DFE taps and ``ALIGN`` that the data switch
-and the partner's precoder will use. The wait ends at most 4,098 windows
-after the decision of the last move by -1, or three windows after a return
-that leaves no other pair following. A move by -1 in the DFE state is a
-retry, and every pair has at most one, so the DFE state outlasts its
-duration by at most ``4 * 4,098`` windows (the gain following of a move from
-the NEXT state and the three retries one after another).
+and the partner's precoder will use. A move by -1 decided in window ``T``
+keeps the alignment from being quiet until window ``T + 4098``, when its
+gain following has run out, and a return decided in that window (a
+slide-back needs no gain following) until ``T + 4101``. A move in the DFE
+state is a retry, and every pair has at most one, so the wait is bounded.
+The longest chain we found by hand is a move by -1 of one pair in the last
+NEXT window followed by three retries one after another (that pair's own and
+those of the two other pairs that returned earlier), each with a return at
+the end of its gain following. A DFE state of ``DURATION_DFE`` 1 then lasts
+about ``4 * 4,101`` windows, some 16,400.
 
 No check and no return is active once ``ALIGN_DONE`` is held, so ``ALIGN``
 is final while ``ALIGN_DONE`` reads 1. ``ALIGN_DONE`` reads 1 from the first
-export window, or from the second when a pair still waits for a retry at the
-end of the DFE state. No check and no return is active in export either, so
+export window at the latest, or from the window after it when a pair still
+waits for a retry at the end of the DFE state (that window can already be a
+data window). No check and no return is active in export either, so
 ``ALIGN`` does not change from the first export window on. A retrain keeps
 ``a_p``, ``z_p``, ``ALIGN_DONE`` and the coefficients, because the equalizer
 is already on its alignment.
@@ -1315,7 +1326,8 @@ its end the sequencer either exports or starts again from AGC.
    * - DFE
      - training
      - adds DFE
-     - after ``DURATION_DFE`` or on convergence, to export or AGC
+     - after ``DURATION_DFE`` or on convergence, once the alignment is quiet,
+       to export or AGC
    * - export
      - training
      - all but DFE (frozen)
@@ -1345,7 +1357,8 @@ window of every state and counts windows from there, saturating at
 ``2^20 - 1``. A phase of duration ``D`` ends at the first edge where
 ``count + 1 >= D`` with the duration held in that window, so it occupies
 exactly ``D`` windows (a duration of 0 acts as 1), and a duration shortened
-under a running phase ends it at the next edge. Clearing ``CTRL.START`` after
+under a running phase ends it at the next edge. The DFE phase is the one
+exception, because it also waits for the symbol alignment (see Convergence). Clearing ``CTRL.START`` after
 idle has no effect. Refresh ignores ``pcs_lpi_i`` and always lasts
 ``DURATION_REFRESH`` windows. A request still high at its end gives exactly
 one data window, and the state held in the window after it is quiet again.
@@ -1384,11 +1397,15 @@ residual-mode errors of the AGC and echo phases. With 600-window phases on
 the 1 m channel, for example, the averages still read about 400,000 at the
 end of the DFE phase, which would restart every shortened start-up.
 
-The DFE phase ends at an edge given by either rule only when the symbol
-alignment is quiet in window ``T`` (Symbol alignment, Final choice, restart
-and retrain). Otherwise the state stays DFE, the counter runs on, and the
-phase ends at the first later edge whose window is quiet, where both rules
-are evaluated again on the values held in that window. For example, with
+The DFE phase ends only at the edge that ends a window ``T`` in which the
+symbol alignment is quiet (Symbol alignment, Final choice, restart and
+retrain; this has nothing to do with the quiet state of the sequencer) and
+one of the two rules holds on the values held in that window. While the
+alignment is not quiet the state stays DFE and the counter runs on, so the
+phase ends at the first quiet window in which a rule holds, and the export
+check is decided on the values of that window. A wait that takes the DFE
+state to ``S`` windows or more therefore makes the check apply to a
+shortened DFE phase that would have exported unchecked. For example, with
 ``DURATION_DFE`` of 1 and a move by -1 decided in the last NEXT window
 ``T_n``, the DFE state lasts until ``h_p`` of the pair has run out, 4,095
 windows after the move edge, or until a return three windows after the
@@ -1967,7 +1984,9 @@ Start-up budget on the 100 m channel
 
 The sequencer leaves idle in window 1. The budget below has every phase at
 its reset duration, which is the longest a start-up without a restart can
-take, because the convergence thresholds can only end a phase earlier. On
+take, because the convergence thresholds can only end a phase earlier. The
+DFE state can outlast its duration only after a move by -1 late in the
+start-up (see Symbol alignment), and on the 100 m channel no pair moves. On
 the 100 m channel only the echo phase reaches its reset threshold, after
 about 9,000 windows, and the other phases run to their durations. A restart
 after a failed export check starts the count again, so a start-up that
