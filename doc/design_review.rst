@@ -616,12 +616,10 @@ written rules through window by window afterwards and found R5-1 to R5-10.
        lands in the export state and changes the DFE taps that software
        reads for the partner's precoder.
      - Medium
-     - Not fixed. Listed in the README known issues. The register reset
-       values keep the DFE phase far longer. The window cannot help, because
-       the move itself changes the taps. The fix belongs in the check or the
-       sequencer (no check in the last two NEXT windows, or an export that
-       waits for the move).
-     - None
+     - Fixed with R8-2. The DFE state ends only when no move or return is
+       in flight and no pair's gain following runs, so the move lands in the
+       DFE state and export begins on the moved taps.
+     - ``test_align_export.py`` (the move case)
    * - R5-5
      - In the master role ``TED_ACQUIRE = 0`` never sets
        ``PHASE_ACQUIRED``, so the alignment check never starts.
@@ -850,12 +848,9 @@ R6-1, R6-4 and R6-7 apply to a return as they do to a move.
        and a data-switch pulse sampled in those windows takes
        ``a_p = -1``.
      - Low
-     - Not fixed. Listed in the README known issues. The reset durations
-       keep the DFE state far longer than the gain following, and the export
-       check at the reset ``MSE_THRESH_DATA`` (1024) restarts the start-up
-       when the failing pair's error is above it. The fix belongs with that
-       of R5-4, an export that waits until no move or return is in flight.
-     - None
+     - Fixed with R8-2. The DFE state waits until the gain following has
+       run out or a return has cleared it, and until the return has landed.
+     - ``test_align_export.py`` (the return cases)
    * - R7-3
      - Software writes a precursor of a pair after its move by -1, and the
        move fails later. The return restores the copy taken at the move
@@ -864,4 +859,119 @@ R6-1, R6-4 and R6-7 apply to a return as they do to a move.
      - Stated in the specification (Return after a failed move). A window
        write to a pair's FFE or DFE in training also meets the move itself,
        which shifts or clears the taps.
+     - Document change
+
+A failed move and the end of the DFE state
+------------------------------------------
+
+Two faults of the return were found after it was built. A pair whose move by
+-1 failed stayed on its old alignment until a restart, and on the two-sample
+channel of the 1 m example that alignment cannot carry data. A move or
+return decided in the last windows of the DFE state (or of a short NEXT
+state) landed in export, after ``EXPORT_READY``. A returned pair now retries
+its move once under an MSE of ``2^12``, and the DFE state ends only when the
+alignment is quiet (specification, Symbol alignment, Return after a failed
+move and Final choice, restart and retrain). A reviewer with only the
+requirements and the specification then worked the new rules through window
+by window: a retry next to another pair's return, a restart or a line-block
+restart, a restart inside the wait, a retrain into the DFE state, a retry
+whose dwell runs past the DFE duration, ``DURATION_DFE`` 0 and 1, ``LEVEL``
+above and below 12, the reference pair, quiet and refresh and the master
+role. No case was run for the review. The cases that held are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - Slave role, ``ALIGN_CTRL`` with ``LEVEL`` 0, two-sample channel. A
+       pair moves by -1 right after the settle time, while its error is
+       large, and the move stalls or slides back. The return brings it back
+       to alignment 0 and its check stays off until a restart, so it exports
+       on the alignment whose precursor floor (about 600) the link budget
+       cannot carry, and its data lane decides many symbols wrong.
+     - High
+     - Fixed. A returned pair retries its move once when its MSE is under
+       ``2^12``, also in the DFE state, and holds ``ALIGN_DONE`` open while
+       it waits. A second return ends its check until a restart.
+     - ``test_align_retry.py``, the ``lor_align`` unit bench and the model
+       tests of the retry
+   * - R8-2
+     - A move decided in the last NEXT window with ``DURATION_DFE`` under
+       3 (R5-4), or a return decided in the last two DFE windows, which the
+       return with the taps widened to every DFE state that ends within
+       4,095 windows of a move by -1 (R7-2), lands in export. DFE taps read
+       on ``EXPORT_READY`` are then stale, and the data switch takes an
+       alignment that changes one or two windows later.
+     - High
+     - Fixed. The DFE state ends, by duration or convergence, only at the
+       edge of a window in which no move or return is decided or in flight
+       and every ``h_p`` is 0.
+     - ``test_align_export.py``, the ``lor_seq`` and ``lor_align`` unit
+       benches and their checkers
+   * - R8-3
+     - The first bound given for the wait, ``4 * 4,098`` windows, missed
+       that a slide-back can be decided in the window in which the gain
+       following runs out, which adds three windows to every link of the
+       chain.
+     - Low
+     - Document change. The specification gives ``4 * 4,101`` windows.
+     - Document change
+   * - R8-4
+     - ``MSE_SHIFT`` 10, ``DURATION_DFE`` 600, a move by -1 in the last NEXT
+       window. The wait takes the DFE state past ``S`` windows, so the export
+       check now applies to a DFE phase that would have exported unchecked,
+       and it can restart the start-up.
+     - Medium
+     - Stated in the specification (Convergence). The check is decided on
+       the values of the window in which the phase ends, as for any phase.
+       After ``S`` DFE windows the average no longer carries the
+       residual-mode errors that the exception is for.
+     - Document change
+   * - R8-5
+     - A stall return late in the DFE state starts at an MSE of at least
+       ``2^17``, and the DFE state does not wait for its retry, so the pair
+       exports on its old alignment.
+     - Low
+     - Stated in the specification (Return after a failed move). Nothing
+       bounds how long the error takes to come down, so the wait would be
+       unbounded. The export check restarts the start-up when the error is
+       above ``MSE_THRESH_DATA``. Listed in the README known issues.
+     - None
+   * - R8-6
+     - The first text said that ``ALIGN`` and the DFE taps do not change
+       from the first export window on. The DFE update read in the last DFE
+       window lands in the first export window.
+     - Low
+     - Document change. The interface states that every DFE read served
+       from the first export window on returns the final value, which the
+       slot of each tap guarantees (Coefficient window, Reads).
+     - Document change
+   * - R8-7
+     - Sentences made untrue by the wait: the exact phase length of the
+       Sequencer section, the DFE row of its table, the start-up budget's
+       longest start-up, a bound of two moves by -1 per pair (a pair can go
+       from 0 to +1 and back), and ``z_p`` called a flag.
+     - Low
+     - Document change
+     - Document change
+   * - R8-8
+     - "The DFE phase ends at the first later quiet edge" could mean the
+       first quiet window after a rule once held, or the first quiet window
+       in which a rule holds again. A duration raised during the wait gives
+       different end windows.
+     - Low
+     - Document change. The phase ends at the first quiet window in which a
+       rule holds on that window's values, which the sequencer does anyway.
+     - The ``lor_seq`` unit bench
+   * - R8-9
+     - "Quiet" names the state of the sequencer too, and the retry was
+       called a move by -1 although the check can decide +1 for it.
+     - Low
+     - Document change. Both are stated in the specification.
      - Document change
