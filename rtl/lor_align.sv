@@ -9,7 +9,10 @@
 // qualify low for 29 windows from the decision. A pair moved by -1 that slides
 // back (DFE tap 1 under the training level less an eighth) or stalls (MSE
 // still high once the first 512 windows of gain following are over) returns
-// the same way with undo set, and its check stays off until a restart.
+// the same way with undo set, and gets one retry once its MSE is under 2^12,
+// up to the end of the DFE state, before a second return ends its check until
+// a restart. ALIGN_DONE and the quiet flag to the sequencer wait until no move
+// or return is decided or in flight and no pair follows the gain.
 module lor_align
   import lor_pkg::*;
 (
@@ -33,7 +36,8 @@ module lor_align
     input logic [NumPairs-1:0][DfeW-1:0] slc_align_tap_i,
     output align_status_t align_all_status_o,
     output align_move_t align_all_move_o,
-    output logic [NumPairs-1:0] align_slc_follow_o
+    output logic [NumPairs-1:0] align_slc_follow_o,
+    output logic align_seq_quiet_o
 );
 
   localparam int unsigned LevelW = FfeW + 1;
@@ -189,26 +193,37 @@ module lor_align
   end
 
   // Dwell, decision and return
+  localparam logic [AlignReturnsW-1:0] ReturnsRetry = AlignReturnsW'(1);
+  localparam logic [AlignReturnsW-1:0] ReturnsFinal = AlignReturnsW'(2);
+
   logic [NumPairs-1:0][AlignDwellW-1:0] dwell_q;
   logic [NumPairs-1:0][BlockCountW-1:0] block_q;
+  logic [NumPairs-1:0][AlignReturnsW-1:0] returns_q;
   logic [NumPairs-1:0] active;
+  logic [NumPairs-1:0] first_try;
+  logic [NumPairs-1:0] retry_wait;
+  logic [NumPairs-1:0] retry;
   logic [NumPairs-1:0] decide;
   logic [NumPairs-1:0] fail;
-  logic [NumPairs-1:0] returned_q;
   logic done_q;
   logic training;
+  logic adapting;
   logic return_open;
 
   assign training = (seq_align_state_i == SeqFfe) || (seq_align_state_i == SeqNext);
-  assign return_open = (seq_align_state_i >= SeqFfe) && (seq_align_state_i <= SeqDfe) && !done_q;
+  assign adapting = (seq_align_state_i >= SeqFfe) && (seq_align_state_i <= SeqDfe);
+  assign return_open = adapting && !done_q;
 
   always_comb begin
     logic [AlignDwellW:0] dwell_next;
     for (int unsigned p = 0; p < NumPairs; p++) begin
       fail[p] = return_open && (align_q[p] == AlignMinus) && (block_q[p] == '0) &&
           (tap_low_q[p] || stall[p]);
-      active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) && training &&
-          settled && !done_q && (block_q[p] == '0) && !fail[p] && !returned_q[p] &&
+      first_try[p] = (returns_q[p] == '0) && training;
+      retry_wait[p] = (returns_q[p] == ReturnsRetry) && (align_q[p] == '0);
+      retry[p] = retry_wait[p] && adapting && ((mon_align_mse_i[p] >> AlignRetryMseShift) == '0);
+      active[p] = cfg_i.align.enable && (cfg_i.ref_pair != PairIdxW'(p)) &&
+          (first_try[p] || retry[p]) && settled && !done_q && (block_q[p] == '0) && !fail[p] &&
           ((cfg_i.align.level == '0) || ((mon_align_mse_i[p] >> cfg_i.align.level) == '0));
       dwell_next = {1'b0, dwell_q[p]} + 1'b1;
       decide[p] = active[p] && ask[p] &&
@@ -230,12 +245,18 @@ module lor_align
     end
   end
 
-  // A returned pair is not moved again, also across a retrain
+  // Returns of every pair, kept across a retrain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      returned_q <= '0;
+      returns_q <= '0;
     end else if (window_load) begin
-      returned_q <= restart ? '0 : returned_q | fail;
+      for (int unsigned p = 0; p < NumPairs; p++) begin
+        if (restart) begin
+          returns_q[p] <= '0;
+        end else if (fail[p] && (returns_q[p] != ReturnsFinal)) begin
+          returns_q[p] <= returns_q[p] + 1'b1;
+        end
+      end
     end
   end
 
@@ -312,6 +333,12 @@ module lor_align
     assign following[p] = follow_q[p] != '0;
   end
 
+  // Quiet alignment. The sequencer samples it at the window edge, where decide
+  // and fail are valid, so it is left combinational.
+  logic quiet;
+
+  assign quiet = (decide == '0) && (fail == '0) && !flight && (following == '0);
+
   // Alignment and final choice
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,12 +354,9 @@ module lor_align
             align_q[p] <= apply_later_q[p] ? align_q[p] + 1'b1 : align_q[p] - 1'b1;
           end
         end
-        // The DFE state also waits for the gain following, so that a pair
-        // failing there still returns before the choice is final. A return
-        // decided in this window holds the choice open too, because its
-        // alignment changes two windows later.
-        if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && !flight &&
-            (fail == '0) && ((seq_align_state_i >= SeqExport) || (following == '0))) begin
+        // In the DFE state a pair waiting for its retry keeps the choice open
+        if ((seq_align_state_i >= SeqDfe) && (seq_align_state_i <= SeqRefresh) && quiet &&
+            ((seq_align_state_i >= SeqExport) || (retry_wait == '0))) begin
           done_q <= 1'b1;
         end
       end
@@ -352,5 +376,6 @@ module lor_align
   end
 
   assign align_slc_follow_o = following;
+  assign align_seq_quiet_o  = quiet;
 
 endmodule

@@ -13,8 +13,9 @@ bind lor_align lor_align_chk u_align_chk (
     .decide(decide),
     .later(later),
     .fail(fail),
-    .returned_q(returned_q),
+    .returns_q(returns_q),
     .align_all_status_o(align_all_status_o),
     .align_all_move_o(align_all_move_o),
-    .align_slc_follow_o(align_slc_follow_o)
+    .align_slc_follow_o(align_slc_follow_o),
+    .align_seq_quiet_o(align_seq_quiet_o)
 );

@@ -15,10 +15,11 @@ module lor_align_chk
     input logic [NumPairs-1:0] decide,
     input logic [NumPairs-1:0] later,
     input logic [NumPairs-1:0] fail,
-    input logic [NumPairs-1:0] returned_q,
+    input logic [NumPairs-1:0][AlignReturnsW-1:0] returns_q,
     input align_status_t align_all_status_o,
     input align_move_t align_all_move_o,
-    input logic [NumPairs-1:0] align_slc_follow_o
+    input logic [NumPairs-1:0] align_slc_follow_o,
+    input logic align_seq_quiet_o
 );
 
   logic checks_off;
@@ -89,6 +90,52 @@ module lor_align_chk
   assert property (@(posedge clk_i) disable iff (checks_off)
       align_all_status_o.done |-> decide == '0 && fail == '0);
 
+  // No move or return outside the training states
+  a_decision_training_only :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      !(seq_align_state_i inside {SeqFfe, SeqNext, SeqDfe}) |-> decide == '0 && fail == '0);
+
+  // Quiet, from our own history of decisions. A restart does not stop a
+  // decision in flight, as for the carry.
+  logic [1:0] decided_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_age_q <= '0;
+    end else if (window_load) begin
+      decided_age_q <= {decided_age_q[0], (decide | fail) != '0};
+    end
+  end
+
+  logic quiet_due;
+  logic [NumPairs-1:0] retry_wait;
+
+  assign quiet_due = (decide == '0) && (fail == '0) && (decided_age_q == '0) &&
+      (align_slc_follow_o == '0);
+
+  a_quiet_rule :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load |-> align_seq_quiet_o == quiet_due);
+
+  // ALIGN_DONE rises exactly as the final choice rule says
+  logic done_due;
+
+  assign done_due = (seq_align_state_i inside {[SeqDfe : SeqRefresh]}) && quiet_due &&
+      ((seq_align_state_i != SeqDfe) || (retry_wait == '0));
+
+  a_done_rule :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load && !restart_edge && !align_all_status_o.done |=>
+      align_all_status_o.done == $past(
+      done_due
+  ));
+
+  // In the DFE state a pair waiting for its retry keeps the choice open
+  a_done_waits_retry :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      window_load && !align_all_status_o.done && (seq_align_state_i == SeqDfe) &&
+      (retry_wait != '0) |=> !align_all_status_o.done);
+
   // In the DFE state the choice waits for the gain following of every pair
   a_done_waits_follow :
   assert property (@(posedge clk_i) disable iff (checks_off)
@@ -132,6 +179,17 @@ module lor_align_chk
     a_never_reference :
     assert property (@(posedge clk_i) disable iff (checks_off)
         decide[p] |-> cfg_i.ref_pair != PairIdxW'(p));
+
+    // A move in the DFE state, or after a return, is the retry
+    a_dfe_retry_only :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        decide[p] && (seq_align_state_i == SeqDfe) |-> returns_q[p] == AlignReturnsW'(1) && align == 2'sd0);
+
+    a_retry_level :
+    assert property (@(posedge clk_i) disable iff (checks_off)
+        decide[p] && (returns_q[p] != '0) |->
+        returns_q[p] == AlignReturnsW'(1) && align == 2'sd0 &&
+        (64'(mon_align_mse_i[p]) < (64'(1) << AlignRetryMseShift)));
 
     // Every decision rests on the taps held in its window. A tap read in the
     // last slot is still on the input at the window edge.
@@ -254,24 +312,30 @@ module lor_align_chk
     assert property (@(posedge clk_i) disable iff (checks_off)
         window_load && align_all_move_o.undo[p] |=> align_all_status_o.pair[p] == '0);
 
-    // A returned pair is not moved again until a restart
-    logic returned_seen_q;
+    // Returns counted up to two, cleared by a restart
+    int unsigned returns_seen_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        returned_seen_q <= 1'b0;
+        returns_seen_q <= 0;
       end else if (restart_edge) begin
-        returned_seen_q <= 1'b0;
-      end else if (window_load && fail[p]) begin
-        returned_seen_q <= 1'b1;
+        returns_seen_q <= 0;
+      end else if (window_load && fail[p] && (returns_seen_q < 2)) begin
+        returns_seen_q <= returns_seen_q + 1;
       end
     end
 
-    a_returned_flag :
-    assert property (@(posedge clk_i) disable iff (checks_off) returned_q[p] == returned_seen_q);
+    a_returns_count :
+    assert property (@(posedge clk_i) disable iff (checks_off) 32'(returns_q[p]) == returns_seen_q);
 
-    a_returned_no_move :
-    assert property (@(posedge clk_i) disable iff (checks_off) returned_seen_q |-> !decide[p]);
+    a_returns_range :
+    assert property (@(posedge clk_i) disable iff (checks_off) returns_q[p] <= AlignReturnsW'(2));
+
+    // After the second return the pair is not moved again until a restart
+    a_final_no_move :
+    assert property (@(posedge clk_i) disable iff (checks_off) returns_seen_q == 2 |-> !decide[p]);
+
+    assign retry_wait[p] = (returns_seen_q == 1) && (align == 2'sd0);
 
   end
 

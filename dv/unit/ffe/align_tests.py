@@ -27,6 +27,10 @@ RETURN_LEVEL = 2048 - 2048 // 8
 # 512 of its 4095 follow windows are over
 STALL_WINDOWS = 512
 STALL_MSE = 1 << 17
+# A pair that returned once is moved again only under this MSE, and a second
+# return ends its check until a restart
+RETRY_MSE = 1 << 12
+LAST_RETURNS = 2
 # FFE taps 0-4, 5-9 and 10-15 are read in slots 0, 1 and 2
 CLASS_TAPS = (5, 5, 6)
 MAIN_TAP = 4
@@ -59,15 +63,17 @@ def minus_asks(ctrl, pre, post):
 
 
 class AlignModel:
-    """a_p, k_p, h_p, u, ALIGN_DONE and the moves in flight, one step per window."""
+    """a_p, k_p, h_p, z_p, u, ALIGN_DONE and the moves in flight, one step per window."""
 
     def __init__(self):
         self.align = [0] * PAIRS
         self.done = False
         self.count = [0] * PAIRS
         self.follow = [0] * PAIRS
-        self.returned = [False] * PAIRS
+        self.returns = [0] * PAIRS
         self.settle = 0
+        # Quiet in the window last stepped
+        self.quiet = True
         # Each move or return is [decided window, pair, step, dropped, return]
         self.moves = []
 
@@ -91,6 +97,9 @@ class AlignModel:
         """A return of `pair` acts at the edge ending T."""
         return self.apply(pair, T, restart) != 0 and any(
             m[1] == pair and m[0] + APPLY_DELAY == T and m[4] for m in self.moves)
+
+    def waits_for_retry(self, p):
+        return self.returns[p] == 1 and self.align[p] == 0
 
     def stalled(self, p, w):
         return (0 < self.follow[p] <= FOLLOW_WINDOWS - STALL_WINDOWS
@@ -131,17 +140,28 @@ class AlignModel:
                 events.append(f"return_{'dfe' if w['state'] == STATE_DFE else 'check'}")
                 decided.append([T, p, 1, False, True])
         for p in range(PAIRS):
-            quiet = ctrl["level"] == 0 or w["mse"][p] < 1 << ctrl["level"]
-            if not quiet and ctrl["enable"] and w["state"] in (STATE_FFE, STATE_NEXT):
+            under_level = ctrl["level"] == 0 or w["mse"][p] < 1 << ctrl["level"]
+            if not under_level and ctrl["enable"] and w["state"] in (STATE_FFE, STATE_NEXT):
                 events.append("mse_gate")
-            checked = (ctrl["enable"] and p != w["ref_pair"]
-                       and w["state"] in (STATE_FFE, STATE_NEXT) and settled and quiet
+            checked = (ctrl["enable"] and p != w["ref_pair"] and settled and under_level
                        and not self.done and not self.block(p, T) and not returning[p])
-            if checked and self.returned[p] and minus_asks(ctrl, w["pre"][p], w["post"][p]):
-                events.append("returned_held")
-            active = checked and not self.returned[p]
+            first_try = self.returns[p] == 0 and w["state"] in (STATE_FFE, STATE_NEXT)
+            retry_open = (self.waits_for_retry(p) and STATE_FFE <= w["state"] <= STATE_DFE
+                          and w["mse"][p] < RETRY_MSE)
+            active = checked and (first_try or retry_open)
             pre = w["pre"][p]
             post = w["post"][p]
+            asks = minus_asks(ctrl, pre, post) or (ctrl["plus"] and pre >= LEVEL * ctrl["plus"])
+            if checked and asks and STATE_FFE <= w["state"] <= STATE_DFE:
+                if self.returns[p] == LAST_RETURNS:
+                    events.append("returned_held")
+                elif self.returns[p] == 1 and self.align[p] != 0:
+                    events.append("retry_off_zero")
+                elif self.waits_for_retry(p) and not retry_open:
+                    events.append("retry_mse_gate")
+            if (active and self.returns[p] == 1 and asks
+                    and w["mse"][p] in (RETRY_MSE - 1, RETRY_MSE)):
+                events.append("retry_mse_edge")
             delta = 0
             if active:
                 if minus_asks(ctrl, pre, post) and self.align[p] > -1:
@@ -154,6 +174,8 @@ class AlignModel:
                 self.count[p] = 0
                 decided.append([T, p, delta, False, False])
                 events.append(f"decide_{'up' if delta > 0 else 'down'}")
+                if self.returns[p]:
+                    events.append(f"retry_{'dfe' if w['state'] == STATE_DFE else 'check'}")
             else:
                 self.count[p] = min(self.count[p] + 1, COUNT_MAX)
             if active and pre in (-LEVEL * ctrl["minus"], LEVEL * ctrl["plus"]):
@@ -174,19 +196,26 @@ class AlignModel:
                 events.append("blocked_check")
         if w["loop_ted"] and w["freq_locked"]:
             self.settle = min(self.settle + 1, COUNT_MAX)
+        # Quiet: nothing decided in T or in flight in it, and no pair following
         flying = any(m[0] + 1 <= T <= m[0] + APPLY_DELAY for m in self.moves)
-        # The DFE state waits for the gain following of every pair, and a
-        # return decided in window T holds the choice open as well
-        waiting = w["state"] < STATE_EXPORT and any(self.follow)
-        if STATE_DFE <= w["state"] <= STATE_REFRESH and not flying and any(returning):
-            if not self.done:
-                events.append("done_waits_return")
-        elif STATE_DFE <= w["state"] <= STATE_REFRESH and not flying:
-            if waiting and not self.done:
-                events.append("done_waits")
-            elif not self.done:
-                events.append("done")
-            self.done = self.done or not waiting
+        self.quiet = not decided and not flying and not any(self.follow)
+        if self.quiet:
+            events.append("quiet")
+        elif decided:
+            events.append("loud_decided")
+        elif flying:
+            events.append("loud_flying")
+        else:
+            events.append("loud_following")
+        waiting = any(self.waits_for_retry(p) for p in range(PAIRS))
+        if STATE_DFE <= w["state"] <= STATE_REFRESH and not self.done:
+            if not self.quiet:
+                events.append("done_waits_return" if any(returning) else "done_waits")
+            elif w["state"] == STATE_DFE and waiting:
+                events.append("done_waits_retry")
+            else:
+                events.append("done_export_waiting" if waiting else "done")
+                self.done = True
         for p in range(PAIRS):
             step = self.apply(p, T, w["restart"])
             if step:
@@ -194,7 +223,7 @@ class AlignModel:
                 events.append("undone" if self.undo(p, T, w["restart"]) else "applied")
             if returning[p]:
                 self.follow[p] = 0
-                self.returned[p] = True
+                self.returns[p] = min(self.returns[p] + 1, LAST_RETURNS)
             elif step < 0:
                 self.follow[p] = FOLLOW_WINDOWS
             elif self.follow[p]:
@@ -209,7 +238,7 @@ class AlignModel:
             self.done = False
             self.count = [0] * PAIRS
             self.follow = [0] * PAIRS
-            self.returned = [False] * PAIRS
+            self.returns = [0] * PAIRS
             self.settle = 0
         self.moves = [m for m in self.moves if T + 1 <= m[0] + BLOCK_LAST]
         return events
@@ -362,6 +391,10 @@ class Stimulus:
                 level = rng.choice([10, 10, 15])
                 self.mse[p] = rng.choice([0, rng.randrange(1 << level), rng.randrange(1 << level),
                                           (1 << level) - 1, 1 << level, rng.randrange(1 << 32)])
+                # Retry level, from its own stream so the draws above stay as they were
+                if self.stall_rng.random() < 0.3:
+                    self.mse[p] = self.stall_rng.choice([RETRY_MSE - 1, RETRY_MSE,
+                                                         self.stall_rng.randrange(RETRY_MSE)])
         if self.state in (STATE_IDLE, STATE_AGC) and rng.random() < 0.05:
             self.ref_pair = rng.randrange(PAIRS)
         pre = [self.pre_value(p) for p in range(PAIRS)]
@@ -452,8 +485,14 @@ async def drive_window(dut, T, w, model, rng, post_rng, tap_rng):
         follow = int(dut.follow_o.value)
         expected = sum(1 << p for p in range(PAIRS) if model.follow[p])
         assert follow == expected, f"window {T} slot {slot}: follow {follow:04b}, {expected:04b}"
+        # The sequencer samples the quiet flag at the window edge only
+        if slot == SLOTS - 1:
+            seen_quiet = int(dut.quiet_o.value)
 
-    return model.step(T, w)
+    events = model.step(T, w)
+    assert seen_quiet == int(model.quiet), (
+        f"window {T}: quiet {seen_quiet}, expected {int(model.quiet)}")
+    return events
 
 
 @cocotb.test()
@@ -487,7 +526,9 @@ async def random_training(dut):
                 "level_equal", "limit_refused", "blocked_check", "slave_settle", "mse_gate",
                 "post_refused", "post_equal", "return_check", "return_dfe", "return_edge",
                 "return_edge_kept", "done_waits", "returned_held", "undone", "stall_return",
-                "stall_mse_under"]:
+                "stall_mse_under", "retry_check", "retry_dfe", "retry_mse_gate", "retry_mse_edge",
+                "retry_off_zero", "done_waits_retry", "done_export_waiting", "quiet",
+                "loud_decided", "loud_flying", "loud_following"]:
         assert counts.get(key, 0) >= 2, f"case {key} seen {counts.get(key, 0)} times"
 
 
@@ -566,13 +607,16 @@ def pair_bits(signal, pair):
 # and ALIGN_DONE held in window 40. From window 34 the precursor asks for -1
 # again, which would move a pair at a_p = 0 from window 40. A return decided
 # in window 33 holds apply, later and undo in window 35 and a_p = 0 from 36.
+# A pair returned in the DFE state waits there for its retry, and a pair that
+# still follows the gain in export keeps the alignment loud, so neither sets
+# ALIGN_DONE.
 RETURN_CASES = [
     (RETURN_LEVEL - 1, STATE_FFE, 0, 0, 0),
     (RETURN_LEVEL, STATE_FFE, -1, 1, 0),
     (-8192, STATE_NEXT, 0, 0, 0),
-    (RETURN_LEVEL - 1, STATE_DFE, 0, 0, 1),
+    (RETURN_LEVEL - 1, STATE_DFE, 0, 0, 0),
     (RETURN_LEVEL, STATE_DFE, -1, 1, 0),
-    (RETURN_LEVEL - 1, STATE_EXPORT, -1, 1, 1),
+    (RETURN_LEVEL - 1, STATE_EXPORT, -1, 1, 0),
 ]
 
 
@@ -610,14 +654,17 @@ async def return_cases(dut):
 # with a retrain into the FFE state from window 40 when `retrain` is set. Its
 # follow counter reads 4101 - T, so the grace of 512 windows ends with window
 # 517 and a stall is decided in window 518 at the earliest. Each case gives
-# the return window or None and ALIGN_DONE held in window 530.
+# the return window or None and ALIGN_DONE held in window 530. A pair that
+# stalls in the DFE state then waits there for a retry that its MSE keeps
+# off, so ALIGN_DONE stays clear. Export does not set ALIGN_DONE while the
+# pair follows the gain, so after the retrain the pair still returns.
 STALL_CASES = [
     (2048, STALL_MSE, STATE_FFE, False, 518, 0),
     (2048, STALL_MSE - 1, STATE_FFE, False, None, 0),
     (3300, (1 << 32) - 1, STATE_NEXT, False, 518, 0),
-    (2048, STALL_MSE, STATE_DFE, False, 518, 1),
-    (2048, STALL_MSE, STATE_EXPORT, True, None, 1),
-    (RETURN_LEVEL - 1, STALL_MSE, STATE_EXPORT, True, None, 1),
+    (2048, STALL_MSE, STATE_DFE, False, 518, 0),
+    (2048, STALL_MSE, STATE_EXPORT, True, 518, 0),
+    (RETURN_LEVEL - 1, STALL_MSE, STATE_EXPORT, True, 40, 0),
 ]
 
 
@@ -653,8 +700,6 @@ async def stall_cases(dut):
         assert int(dut.align_done_o.value) == done, f"{name}: ALIGN_DONE {done} expected"
         if decided is not None:
             assert pair_bits(dut.follow_o, pair) == 0, f"{name}: follow still set"
-        if retrain:
-            assert "return_done" in events, f"{name}: the return was not tried with ALIGN_DONE"
 
 
 # A slide-back return decided in window 33 acts at the edge ending 35. A
@@ -697,3 +742,199 @@ async def restart_cases(dut):
             f"restart {restart}: alignment by window {trace}")
         assert block == [int(4 <= T <= 32 or 34 <= T <= 62) for T in range(70)], (
             f"restart {restart}: block by window {block}")
+
+
+def retry_window(T, case):
+    """Pair 1 moves by -1 as in moved_window and slides back from window 33, so
+    the return is decided in 33, a_p = 0 and z_p = 1 are held from window 36 and
+    its block ends with window 62. From window 34 the precursor asks for -1
+    again (for +1 from `plus` on), the pair's MSE reads `mse` and the state
+    follows `states`. DFE tap 1 reads under the return level from window 33 up
+    to `low_until` (to the end when None). A restart held in window `restart`
+    is followed by two AGC windows and the FFE state."""
+    pair = 1
+    state = STATE_FFE
+    for start, later_state in case["states"]:
+        if T >= start:
+            state = later_state
+    restart = case.get("restart")
+    if restart is not None and T >= restart:
+        state = STATE_AGC if T < restart + 2 else STATE_FFE
+    plus = case.get("plus")
+    if plus is not None and T >= plus:
+        pre, post = 20 * LEVEL, 0
+    elif T < 4 or T >= 34:
+        pre, post = -2000, -464
+    else:
+        pre, post = 0, 0
+    low_until = case["low_until"]
+    low = 33 <= T and (low_until is None or T < low_until)
+    return {"ctrl": {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0,
+                     "level": case.get("level", 0)},
+            "state": state, "restart": int(T == restart), "role_master": 1, "acquired": 1,
+            "freq_locked": 1, "loop_ted": 1, "ref_pair": 0,
+            "pre": [pre if p == pair else 0 for p in range(PAIRS)],
+            "post": [post if p == pair else 0 for p in range(PAIRS)],
+            "tap": [RETURN_LEVEL - 1 if p == pair and low else 2048 for p in range(PAIRS)],
+            "mse": [case["mse"] if p == pair and T >= 34 else 0 for p in range(PAIRS)]}
+
+
+FIRST = [(5, -1, 0), (35, 1, 1)]
+RETRIED = FIRST + [(68, -1, 0)]
+
+# With the retry open from window 63, four windows of asking decide it in
+# window 66 and it acts at the edge ending 68. A second slide-back is decided
+# once its block has ended, in window 96, and acts at the edge ending 98. Each
+# case gives the windows that hold apply with its step and undo, a_p held in
+# the last window and the first window that reads ALIGN_DONE (None for never).
+RETRY_CASES = [
+    ("MSE just under 2^12", {"states": [], "mse": RETRY_MSE - 1, "low_until": 40},
+     RETRIED, -1, None),
+    ("MSE at 2^12", {"states": [], "mse": RETRY_MSE, "low_until": 40}, FIRST, 0, None),
+    ("retry in the NEXT state", {"states": [(34, STATE_NEXT)], "mse": 0, "low_until": 40},
+     RETRIED, -1, None),
+    ("retry in the DFE state", {"states": [(34, STATE_DFE)], "mse": RETRY_MSE - 1,
+                                "low_until": 40}, RETRIED, -1, None),
+    ("no retry in export", {"states": [(34, STATE_EXPORT)], "mse": RETRY_MSE - 1,
+                            "low_until": 40}, FIRST, 0, 37),
+    ("DFE waits for the retry", {"states": [(34, STATE_DFE), (100, STATE_EXPORT)],
+                                 "mse": RETRY_MSE, "low_until": 40}, FIRST, 0, 101),
+    ("LEVEL 10 over", {"states": [], "mse": 1024, "level": 10, "low_until": 40},
+     FIRST, 0, None),
+    ("LEVEL 10 under", {"states": [], "mse": 1023, "level": 10, "low_until": 40},
+     RETRIED, -1, None),
+    ("LEVEL 15 under 2^12", {"states": [], "mse": RETRY_MSE - 1, "level": 15,
+                             "low_until": 40}, RETRIED, -1, None),
+    ("LEVEL 15 at 2^12", {"states": [], "mse": RETRY_MSE, "level": 15, "low_until": 40},
+     FIRST, 0, None),
+    ("second return, z_p = 2", {"states": [], "mse": RETRY_MSE - 1, "low_until": None},
+     RETRIED + [(98, 1, 1)], 0, None),
+    ("second return in DFE", {"states": [(34, STATE_DFE)], "mse": RETRY_MSE - 1,
+                              "low_until": None}, RETRIED + [(98, 1, 1)], 0, 100),
+    ("no retry at a_p = -1", {"states": [], "mse": RETRY_MSE - 1, "low_until": 40,
+                              "plus": 96}, RETRIED, -1, None),
+    ("first try at a_p = -1", {"states": [], "mse": 0, "low_until": 33, "plus": 34},
+     [(5, -1, 0), (39, 1, 0), (72, 1, 0)], 1, None),
+    ("restart clears z_p", {"states": [], "mse": RETRY_MSE, "low_until": 40, "restart": 70},
+     FIRST + [(77, -1, 0)], -1, None),
+]
+
+
+@cocotb.test()
+async def retry_cases(dut):
+    rng = random.Random(9)
+    await start_cases(dut)
+    pair = 1
+    windows = 140
+    for name, case, applies, align, done_from in RETRY_CASES:
+        await reset_case(dut)
+        model = AlignModel()
+        events = []
+        seen_applies = []
+        trace = []
+        done = []
+        for T in range(windows):
+            events += await drive_window(dut, T, retry_window(T, case), model, rng, rng, rng)
+            a_p = to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W)
+            trace.append(a_p)
+            done.append(int(dut.align_done_o.value))
+            if pair_bits(dut.apply_o, pair):
+                step = 1 if pair_bits(dut.later_o, pair) else -1
+                seen_applies.append((T, step, pair_bits(dut.undo_o, pair)))
+        dut._log.info("%s: applies %s, events %s", name, seen_applies, sorted(set(events)))
+        assert seen_applies == applies, f"{name}: applies {seen_applies}, expected {applies}"
+        assert trace[-1] == align, f"{name}: a_p {trace[-1]} in the last window, {align} expected"
+        expected = [int(done_from is not None and T >= done_from) for T in range(windows)]
+        assert done == expected, (
+            f"{name}: ALIGN_DONE from window {done.index(1) if 1 in done else None}, "
+            f"expected {done_from}")
+
+
+def quiet_window(T, pre):
+    """Pairs ask through `pre`, a map from pair to the precursor of window T.
+    DFE tap 1 of pair 1 slides back from window 33 on, and its MSE from window
+    34 keeps a returned pair from its retry."""
+    return {"ctrl": {"enable": 1, "dwell": 2, "minus": 6, "plus": 20, "settle": 0, "level": 0},
+            "state": STATE_FFE, "restart": 0, "role_master": 1, "acquired": 1,
+            "freq_locked": 1, "loop_ted": 1, "ref_pair": 0,
+            "pre": [pre.get(p, 0) for p in range(PAIRS)],
+            "post": [-464 if pre.get(p, 0) < 0 else 0 for p in range(PAIRS)],
+            "tap": [RETURN_LEVEL - 1 if p == 1 and T >= 33 else 2048 for p in range(PAIRS)],
+            "mse": [RETRY_MSE if T >= 34 else 0 for p in range(PAIRS)]}
+
+
+def up_in(pairs, first, last, T):
+    return {p: 20 * LEVEL for p in pairs} if first <= T <= last else {}
+
+
+# Each case gives its precursors by window, the number of windows and the
+# windows that are not quiet. A move by +1 decided in T_d is loud in T_d and
+# its two flight windows. A move by -1 of pair 2 keeps h_p above 0 for 4095
+# windows from its edge (windows 6 to 4100). The move by -1 of pair 1 slides
+# back, and its return decided in 33 clears h_p and flies in 34 and 35.
+QUIET_CASES = [
+    ("nothing asked", lambda T: {}, 20, set()),
+    ("move by +1", lambda T: up_in([2], 0, 3, T), 20, set(range(3, 6))),
+    ("two pairs by +1", lambda T: up_in([2], 0, 3, T) | up_in([3], 3, 6, T), 20,
+     set(range(3, 9))),
+    ("return ends the following", lambda T: {1: -2000} if T < 4 else {}, 50, set(range(3, 36))),
+    ("following runs out", lambda T: {2: -2000} if T < 4 else {}, 4110, set(range(3, 4101))),
+]
+
+
+@cocotb.test()
+async def quiet_cases(dut):
+    rng = random.Random(10)
+    await start_cases(dut)
+    for name, pre, windows, loud in QUIET_CASES:
+        await reset_case(dut)
+        model = AlignModel()
+        quiet = []
+        for T in range(windows):
+            await drive_window(dut, T, quiet_window(T, pre(T)), model, rng, rng, rng)
+            # Still in the last slot of window T, ahead of its edge
+            quiet.append(int(dut.quiet_o.value))
+        seen = {T for T in range(windows) if not quiet[T]}
+        assert seen == loud, (
+            f"{name}: loud windows {sorted(seen)[:8]}..{sorted(seen)[-3:] if seen else []}, "
+            f"expected {min(loud) if loud else None} to {max(loud) if loud else None}")
+
+
+# Pair 1 moves by -1 in window 3 and holds DFE tap 1 at 2048 through the DFE
+# state from window 34, so its gain following ends with window 4100 and
+# ALIGN_DONE reads 1 from window 4102. A retrain into the FFE state from window
+# 4110 then shows a slide-back (DFE tap 1 at `tap`), which must not return the
+# pair while ALIGN_DONE is held. The stall test needs h_p above 0, so it
+# cannot apply once ALIGN_DONE is held.
+HELD_CASES = [(RETURN_LEVEL - 1, 0), (-(1 << (DFE_W - 1)), STALL_MSE)]
+
+
+@cocotb.test()
+async def done_holds_cases(dut):
+    rng = random.Random(15)
+    await start_cases(dut)
+    pair = 1
+    windows = 4130
+    for tap, mse in HELD_CASES:
+        await reset_case(dut)
+        model = AlignModel()
+        events = []
+        done = []
+        trace = []
+        for T in range(windows):
+            if T < 34:
+                w = moved_window(T, pair, STATE_FFE, 2048, 0)
+            elif T < 4110:
+                w = moved_window(T, pair, STATE_DFE, 2048, 0)
+            else:
+                w = moved_window(T, pair, STATE_FFE, tap, mse)
+            events += await drive_window(dut, T, w, model, rng, rng, rng)
+            done.append(int(dut.align_done_o.value))
+            trace.append(to_signed(int(dut.align_o.value) >> (ALIGN_W * pair), ALIGN_W))
+        name = f"tap {tap}, MSE {mse}"
+        dut._log.info("%s: events %s", name, sorted(set(events)))
+        assert done == [int(T >= 4102) for T in range(windows)], (
+            f"{name}: ALIGN_DONE from window {done.index(1) if 1 in done else None}")
+        assert all(a == -1 for a in trace[6:]), f"{name}: a_p left -1"
+        assert pair_bits(dut.undo_o, pair) == 0 and "return_done" in events, (
+            f"{name}: the return was not tried with ALIGN_DONE held")

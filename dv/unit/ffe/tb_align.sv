@@ -27,7 +27,8 @@ module tb_align
     output logic [NumPairs-1:0] apply_o,
     output logic [NumPairs-1:0] later_o,
     output logic [NumPairs-1:0] undo_o,
-    output logic [NumPairs-1:0] follow_o
+    output logic [NumPairs-1:0] follow_o,
+    output logic quiet_o
 );
 
   timebase_t tb;
@@ -71,7 +72,8 @@ module tb_align
       .slc_align_tap_i(tap_i),
       .align_all_status_o(status),
       .align_all_move_o(move),
-      .align_slc_follow_o(follow_o)
+      .align_slc_follow_o(follow_o),
+      .align_seq_quiet_o(quiet_o)
   );
 
   assign align_done_o = status.done;
