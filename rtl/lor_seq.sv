@@ -3,7 +3,8 @@
 // The sequencer walks the start-up order from idle through AGC, the adaptation
 // phases and export to data, and follows the PCS low-power requests through
 // quiet and refresh. An adaptation phase ends at its duration or once every
-// pair's MSE is below its threshold. A failed export check or a timing-loop
+// pair's MSE is below its threshold, and the DFE phase also waits for a window
+// in which the symbol alignment is quiet. A failed export check or a timing-loop
 // crossing blocked at the end of the line range before data restarts the
 // start-up from AGC, and in data a persistent MSE alarm starts a retrain. The
 // MSE compares are registered in slot 1 and the state moves at the window edge.
@@ -22,6 +23,7 @@ module lor_seq
     input logic afe_seq_data_start_s0_i,
     input logic [NumPairs-1:0][31:0] mon_seq_mse_i,
     input logic ted_seq_line_block_i,
+    input logic align_seq_quiet_i,
     output seq_state_e seq_all_state_o,
     output group_ctrl_t [NumGroups-1:0] seq_lms_group_o,
     output loop_ctrl_t seq_all_loop_o,
@@ -153,6 +155,12 @@ module lor_seq
   assign early_done = adaptive && settled_q && converged_q;
   assign phase_done = timed && (duration_done || early_done);
 
+  // The DFE phase also waits for a quiet symbol alignment, so export starts
+  // on the final alignment and DFE taps
+  logic dfe_done;
+
+  assign dfe_done = phase_done && align_seq_quiet_i;
+
   // MSE alarm timers
   logic armed;
   logic [HoldoffW:0] holdoff;
@@ -208,9 +216,9 @@ module lor_seq
       SeqFfe: if (phase_done) state_d = SeqNext;
       SeqNext: if (phase_done) state_d = SeqDfe;
       SeqDfe: begin
-        if (phase_done && export_ok_q) begin
+        if (dfe_done && export_ok_q) begin
           state_d = SeqExport;
-        end else if (phase_done) begin
+        end else if (dfe_done) begin
           state_d = SeqAgc;
           restart = 1'b1;
         end

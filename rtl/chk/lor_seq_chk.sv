@@ -12,6 +12,7 @@ module lor_seq_chk
     input logic afe_seq_data_start_s0_i,
     input logic [NumPairs-1:0][31:0] mon_seq_mse_i,
     input logic ted_seq_line_block_i,
+    input logic align_seq_quiet_i,
     input seq_state_e seq_all_state_o,
     input group_ctrl_t [NumGroups-1:0] seq_lms_group_o,
     input loop_ctrl_t seq_all_loop_o,
@@ -46,6 +47,11 @@ module lor_seq_chk
   assign window_load = tb_i.win_edge & tb_i.run;
   assign state = seq_all_state_o;
   assign line_restart = ted_seq_line_block_i && (state inside {[SeqAgc : SeqExport]});
+
+  // Only the DFE phase waits for a quiet alignment
+  logic end_allowed;
+
+  assign end_allowed = (state != SeqDfe) || align_seq_quiet_i;
 
   function automatic seq_state_e successor(seq_state_e current);
     unique case (current)
@@ -208,13 +214,26 @@ module lor_seq_chk
       state
   ) && !duration_moved_q && duration == duration_prev_q && !line_restart) |=> (state != $past(
       state
-  )) == ($past(
+  )) == (($past(
       windows_q
   ) + 1'b1 >= $past(
       length
   ) || $past(
       converged
+  )) && $past(
+      end_allowed
   )));
+
+  // Neither rule ends the DFE phase while the alignment is busy, and only
+  // the line-block restart leaves it then
+  a_dfe_waits_for_quiet :
+  assert property (@(posedge clk_i) disable iff (checks_off)
+      (window_load && state == SeqDfe && !align_seq_quiet_i && !line_restart) |=>
+      state == SeqDfe);
+
+  c_dfe_outlasts_duration :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      window_load && state == SeqDfe && !duration_moved_q && windows_q >= length);
 
   // AGC floor after a restart, whatever the duration does
   a_restart_agc_floor :

@@ -1,4 +1,5 @@
-"""lor_seq alone: state walk, convergence, restarts, alarm and retrain, events and decodes."""
+"""lor_seq alone: state walk, convergence, the wait for a quiet alignment, restarts, alarm and
+retrain, events and decodes."""
 
 import random
 
@@ -61,7 +62,7 @@ class SeqModel:
                 "mse_alarm": self.mse_alarm, "restarts": self.restarts,
                 "retrains": self.retrains}
 
-    def advance(self, regs, lpi, data_start, mse, line_block=0):
+    def advance(self, regs, lpi, data_start, mse, line_block=0, quiet=1):
         st = self.state
         settle = 1 << (field(regs[MSE_CTRL], 0, 4) + 2)
         settled = self.count + 1 >= settle
@@ -82,6 +83,9 @@ class SeqModel:
             if st in THRESH_ADDRS:
                 threshold = regs[THRESH_ADDRS[st]]
                 done = done or (settled and threshold != 0 and all(m < threshold for m in mse))
+            # The DFE phase ends only in a window where the alignment is quiet
+            if st == DFE and not quiet:
+                done = False
             if done:
                 if st == REFRESH:
                     nxt = DATA
@@ -154,9 +158,10 @@ class SeqRun:
         self.bench = WindowBench(dut)
         self.model = SeqModel()
         self.regs = default_regs()
-        self.inputs = {"lpi": 0, "data_start": 0, "mse": [0] * NUM_PAIRS, "line_block": 0}
+        self.inputs = {"lpi": 0, "data_start": 0, "mse": [0] * NUM_PAIRS, "line_block": 0,
+                       "quiet": 1}
         self.visited = set()
-        self.counts = {"restart": 0, "retrain": 0, "early": 0}
+        self.counts = {"restart": 0, "retrain": 0, "early": 0, "outlast": 0}
 
     def drive(self):
         self.bench.set_cfg(self.regs)
@@ -164,6 +169,7 @@ class SeqRun:
         self.dut.afe_seq_data_start_s0_i.value = self.inputs["data_start"]
         self.dut.mon_seq_mse_i.value = sum(m << (32 * p) for p, m in enumerate(self.inputs["mse"]))
         self.dut.ted_seq_line_block_i.value = self.inputs["line_block"]
+        self.dut.align_seq_quiet_i.value = self.inputs["quiet"]
 
     async def start(self):
         await self.bench.start(self.drive)
@@ -179,15 +185,16 @@ class SeqRun:
         self.visited.add(model.state)
         state, count = model.state, model.count
         model.advance(self.regs, self.inputs["lpi"], self.inputs["data_start"], self.inputs["mse"],
-                      self.inputs["line_block"])
+                      self.inputs["line_block"], self.inputs["quiet"])
         if state in DURATION_ADDRS and model.state != state:
             length = max(field(self.regs[DURATION_ADDRS[state]], 0, 20), 1)
             self.counts["early"] += int(count + 1 < length)
+            self.counts["outlast"] += int(state == DFE and count + 1 > length)
         self.counts["restart"] += model.restart
         self.counts["retrain"] += int(model.events >> IRQ_RETRAIN & 1)
 
 
-async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.0):
+async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.0, busy_rate=0.0):
     run = SeqRun(dut, seed)
     rng, regs, inputs = run.rng, run.regs, run.inputs
     for state, addr in DURATION_ADDRS.items():
@@ -204,6 +211,12 @@ async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.
             regs[0x0004] |= 1
         inputs["data_start"] = int(rng.random() < 0.08)
         inputs["line_block"] = int(rng.random() < block_rate)
+        # Busy spells of the alignment, in every state. Without them the
+        # random stream stays as it was.
+        if busy_rate and inputs["quiet"]:
+            inputs["quiet"] = int(rng.random() >= busy_rate)
+        elif busy_rate:
+            inputs["quiet"] = int(rng.random() < 0.3)
         if run.model.state in (DATA, QUIET, REFRESH) and rng.random() < (0.05 if mse_churn else 0.15):
             inputs["lpi"] ^= 1
         if cfg_churn and rng.random() < 0.1:
@@ -232,12 +245,14 @@ async def run_walk(dut, seed, windows, cfg_churn, mse_churn=False, block_rate=0.
 
 
 def held_inputs(bench, dut, regs, level):
-    """Drive for a step: the registers, and lpi, data start and line block held at level."""
+    """Drive for a step: the registers, lpi, data start and line block held at
+    level, and a quiet alignment."""
     def drive():
         bench.set_cfg(regs)
         dut.afe_seq_lpi_s0_i.value = level
         dut.afe_seq_data_start_s0_i.value = level
         dut.ted_seq_line_block_i.value = level
+        dut.align_seq_quiet_i.value = 1
     return drive
 
 
@@ -617,3 +632,195 @@ async def restart_agc_floor(dut):
     assert run.model.state == AGC and run.model.retrains == 2
     assert await agc_length(run, blocks=(2,)) == 3 + RESTART_AGC
     assert run.model.restarts == restarts + 1
+
+
+async def state_length(run, state, busy=(), changes=None, limit=500):
+    """Steps through one visit of state and returns its length in windows. The
+    alignment is busy in the windows listed in busy, counted from the first
+    window of the visit, and changes maps a window to the inputs written in it."""
+    changes = changes or {}
+    assert run.model.state == state, run.model.state
+    length = 0
+    while run.model.state == state:
+        assert length < limit, f"state {state} still held after {limit} windows"
+        run.inputs["quiet"] = int(length not in busy)
+        for key, value in changes.get(length, {}).items():
+            run.inputs[key] = value
+        await run.window()
+        length += 1
+    run.inputs["quiet"] = 1
+    return length
+
+
+async def back_to_dfe(run):
+    """From export through data and a retrain into the DFE state, with the
+    alignment busy all the way, which only the DFE state may notice."""
+    run.inputs["quiet"] = 0
+    await retrain_from_data(run)
+    assert run.model.state == DFE
+    run.inputs["mse"] = [0] * NUM_PAIRS
+    run.inputs["quiet"] = 1
+
+
+def retrain_into(regs, state):
+    regs[ALARM_THRESH] = 3000
+    regs[ALARM_CTRL] = 1 << 31 | state << 16 | 1
+
+
+@cocotb.test()
+async def dfe_duration_waits_for_quiet_alignment(dut):
+    """A DFE phase at its duration ends at the first window in which the
+    alignment is quiet. Busy windows before the duration change nothing, and
+    the other states ignore the alignment."""
+    run = await directed_run(dut, seed=60)
+    regs = run.regs
+    regs[DURATION_ADDRS[DFE]] = 5
+    regs[THRESH_ADDRS[DFE]] = 0
+    retrain_into(regs, DFE)
+    regs[0x0004] = 1
+    # Busy from idle to NEXT, where the phases keep their plain lengths
+    lengths = []
+    for state in (IDLE, AGC, ECHO, FFE, NEXT):
+        lengths.append(await state_length(run, state, busy=range(100)))
+    assert lengths == [1, 50, 50, 8, 8], lengths
+    cases = [((), 5), ((0, 1, 2), 5), (range(3, 9), 10), ((4, 6, 7), 6), ((4,), 6),
+             (range(4, 40), 41), (range(0, 60), 61)]
+    for number, (busy, expected) in enumerate(cases):
+        if number:
+            await back_to_dfe(run)
+        restarts = run.model.restarts
+        length = await state_length(run, DFE, busy=busy)
+        assert length == expected, (list(busy), length)
+        assert run.model.state == EXPORT and run.model.restarts == restarts
+        assert run.model.events >> IRQ_EXPORT_READY & 1
+    assert run.counts["outlast"] == 5, run.counts
+
+
+@cocotb.test()
+async def dfe_convergence_waits_for_quiet_alignment(dut):
+    """Convergence ends the DFE phase only in a quiet window, and a later quiet
+    window ends it only when either rule holds on the MSE of that window."""
+    run = await directed_run(dut, seed=61)
+    regs = run.regs
+    regs[THRESH_ADDRS[DFE]] = 500
+    retrain_into(regs, DFE)
+    regs[0x0004] = 1
+    await run_until(run, lambda: run.model.state == DFE)
+    # Settle time 8, duration 50
+    assert await state_length(run, DFE) == 8
+    await back_to_dfe(run)
+    assert await state_length(run, DFE, busy=range(5, 12)) == 13
+    # Pair 1 above the threshold from window 10 on: the duration ends it
+    await back_to_dfe(run)
+    length = await state_length(run, DFE, busy=range(6, 20), changes={10: {"mse": [0, 600, 0, 0]}})
+    assert length == 50 and run.model.state == EXPORT, length
+    # Above the threshold for windows 10 to 15 only: converged again at 20
+    await back_to_dfe(run)
+    length = await state_length(run, DFE, busy=range(6, 20),
+                                changes={10: {"mse": [0, 600, 0, 0]}, 16: {"mse": [0, 0, 0, 0]}})
+    assert length == 21 and run.model.state == EXPORT, length
+
+
+@cocotb.test()
+async def export_check_waits_for_quiet_alignment(dut):
+    """The export check is taken in the quiet window that ends the DFE phase,
+    on the MSE and counter held in that window."""
+    run = await directed_run(dut, seed=62)
+    regs, inputs = run.regs, run.inputs
+    for state in (AGC, ECHO, FFE, NEXT):
+        regs[DURATION_ADDRS[state]] = 4
+    regs[DURATION_ADDRS[DFE]] = 20
+    regs[THRESH_ADDRS[DFE]] = 0
+    regs[THRESH_DATA] = 2000
+    inputs["mse"] = [100, 100, 2000, 100]
+    regs[0x0004] = 1
+    # A failed check held by a busy alignment
+    await run_until(run, lambda: run.model.state == DFE)
+    assert await state_length(run, DFE, busy=range(15, 30)) == 31
+    assert (run.model.state, run.model.restart, run.model.restarts) == (AGC, 1, 1)
+    assert run.model.events >> IRQ_RESTART & 1
+    # The MSE drops below MSE_THRESH_DATA while the phase waits, so it exports
+    await run_until(run, lambda: run.model.state == DFE)
+    length = await state_length(run, DFE, busy=range(15, 30),
+                                changes={25: {"mse": [100, 100, 1999, 100]}})
+    assert length == 31 and run.model.state == EXPORT and run.model.restarts == 1, length
+    # A phase shorter than the settle time that waits past it is checked
+    regs[DURATION_ADDRS[DFE]] = 2
+    inputs["mse"] = [100, 100, 2000, 100]
+    inputs["line_block"] = 1
+    await run.window()
+    inputs["line_block"] = 0
+    await run_until(run, lambda: run.model.state == DFE)
+    assert await state_length(run, DFE, busy=range(1, 10)) == 11
+    assert (run.model.state, run.model.restarts) == (AGC, 3)
+    # Unless it ends before the settle time
+    await run_until(run, lambda: run.model.state == DFE)
+    assert await state_length(run, DFE, busy=range(1, 6)) == 7
+    assert (run.model.state, run.model.restarts) == (EXPORT, 3)
+
+
+@cocotb.test()
+async def line_block_restart_while_alignment_busy(dut):
+    """A line block restarts the start-up from a DFE state whose alignment is
+    busy: before the duration, at it and while the phase waits past it."""
+    run = await directed_run(dut, seed=63)
+    regs = run.regs
+    for state in (AGC, ECHO, FFE, NEXT):
+        regs[DURATION_ADDRS[state]] = 4
+    regs[DURATION_ADDRS[DFE]] = 20
+    regs[THRESH_ADDRS[DFE]] = 0
+    regs[0x0004] = 1
+    for restarts, block in enumerate((5, 19, 30), start=1):
+        await run_until(run, lambda: run.model.state == DFE)
+        length = await state_length(run, DFE, busy=range(100), changes={block: {"line_block": 1}})
+        assert length == block + 1, (block, length)
+        assert (run.model.state, run.model.restart, run.model.restarts) == (AGC, 1, restarts)
+        events = run.model.events
+        assert events >> IRQ_RESTART & 1 and not events >> IRQ_EXPORT_READY & 1, events
+        run.inputs["line_block"] = 0
+        await run.window()
+        assert run.model.restart == 0 and run.model.count == 1
+
+
+@cocotb.test()
+async def short_dfe_waits_for_quiet_alignment(dut):
+    """DURATION_DFE of 1: three busy DFE windows hold the state for four, and a
+    move decided in the last NEXT window and in flight in the two windows after
+    it holds it for three. The NEXT state keeps its length."""
+    run = await directed_run(dut, seed=64)
+    regs = run.regs
+    regs[DURATION_ADDRS[NEXT]] = 4
+    regs[THRESH_ADDRS[NEXT]] = 0
+    regs[DURATION_ADDRS[DFE]] = 1
+    retrain_into(regs, NEXT)
+    regs[0x0004] = 1
+    await run_until(run, lambda: run.model.state == NEXT)
+    assert await state_length(run, NEXT) == 4
+    assert await state_length(run, DFE, busy=(0, 1, 2)) == 4
+    assert run.model.state == EXPORT
+    await retrain_from_data(run)
+    run.inputs["mse"] = [0] * NUM_PAIRS
+    assert await state_length(run, NEXT, busy=(3,)) == 4
+    assert await state_length(run, DFE, busy=(0, 1)) == 3
+    await retrain_from_data(run)
+    run.inputs["mse"] = [0] * NUM_PAIRS
+    assert await state_length(run, NEXT) == 4
+    assert await state_length(run, DFE) == 1
+    assert run.model.state == EXPORT and run.model.restarts == 0
+
+
+@cocotb.test()
+async def walk_with_busy_alignment(dut):
+    """Random busy spells of the alignment over random walks with convergence,
+    alarms and line blocks: DFE states that outlast their duration must occur,
+    and no other state may notice the alignment."""
+    totals = {"restart": 0, "retrain": 0, "early": 0, "outlast": 0}
+    visited = set()
+    for seed in range(70, 74):
+        run = await run_walk(dut, seed=seed, windows=1200, cfg_churn=seed % 2 == 0,
+                             mse_churn=True, block_rate=0.005, busy_rate=0.3)
+        visited |= run.visited
+        for key in totals:
+            totals[key] += run.counts[key]
+    assert visited == set(range(10)), f"states visited {sorted(visited)}"
+    assert totals["outlast"] >= 5 and totals["restart"] >= 5, totals
