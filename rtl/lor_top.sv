@@ -110,6 +110,7 @@ module lor_top
   align_status_t align_all_status;
   align_move_t align_all_move;
   logic [NumPairs-1:0] align_slc_follow;
+  logic align_seq_quiet;
   logic [NumPairs-1:0][DfeW-1:0] slc_align_tap;
   logic [NumPairs-1:0][FfeW-1:0] ffe_align_pre;
   logic [NumPairs-1:0][FfeW-1:0] ffe_align_post;
@@ -330,7 +331,8 @@ module lor_top
       .slc_align_tap_i(slc_align_tap),
       .align_all_status_o(align_all_status),
       .align_all_move_o(align_all_move),
-      .align_slc_follow_o(align_slc_follow)
+      .align_slc_follow_o(align_slc_follow),
+      .align_seq_quiet_o(align_seq_quiet)
   );
 
   // Start-up sequencer
@@ -348,6 +350,7 @@ module lor_top
       .afe_seq_data_start_s0_i(afe_seq_data_start_s0),
       .mon_seq_mse_i(mon_csr_mse_q),
       .ted_seq_line_block_i(ted_seq_line_block),
+      .align_seq_quiet_i(align_seq_quiet),
       .seq_all_state_o(seq_all_state_q),
       .seq_lms_group_o(seq_lms_group_q),
       .seq_all_loop_o(seq_all_loop_q),

@@ -8,6 +8,7 @@ bind lor_seq lor_seq_chk u_lor_seq_chk (
     .afe_seq_data_start_s0_i(afe_seq_data_start_s0_i),
     .mon_seq_mse_i(mon_seq_mse_i),
     .ted_seq_line_block_i(ted_seq_line_block_i),
+    .align_seq_quiet_i(align_seq_quiet_i),
     .seq_all_state_o(seq_all_state_o),
     .seq_lms_group_o(seq_lms_group_o),
     .seq_all_loop_o(seq_all_loop_o),
