@@ -534,7 +534,11 @@ class FloatModel:
             floor = RESTART_AGC_WINDOWS if state == AGC and self.restart_agc else 1
             threshold = 0 if state == AGC else cfg.mse_threshold[state - ECHO]
             converged = threshold != 0 and trusted and below(threshold)
-            if self.count + 1 >= max(duration, floor) or converged:
+            ends = self.count + 1 >= max(duration, floor) or converged
+            # The DFE state waits until the alignment is quiet
+            if state == DFE and not self.aligner.quiet:
+                ends = False
+            if ends:
                 following = state + 1
                 if state == DFE and trusted and not below(cfg.mse_threshold[-1]):
                     following = AGC

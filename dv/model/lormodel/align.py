@@ -48,6 +48,12 @@ RETURN_SHIFT = 3
 # windows have passed since its move edge (AlignStallWindows, AlignStallMseShift)
 STALL_WINDOWS = 512
 STALL_MSE_SHIFT = 17
+# Model switch for comparisons only: False runs without the retry of a returned pair
+RETRY_RULE = True
+# A pair that returned once is moved again under an MSE of 2^RETRY_MSE_SHIFT
+# (AlignRetryMseShift), and a second return keeps its check off until a restart
+RETRY_MSE_SHIFT = 12
+RETURN_COUNT_MAX = 2
 
 
 @dataclass(frozen=True)
@@ -175,7 +181,8 @@ def precursor_step(precursor, postcursor, align, settings):
 
 
 class Aligner:
-    """Alignment a_p, the dwell counters, the settle counter and ALIGN_DONE."""
+    """Alignment a_p, the dwell counters, the settle counter, the return counts and
+    ALIGN_DONE."""
 
     def __init__(self):
         self.clear()
@@ -193,8 +200,11 @@ class Aligner:
         self.returning = []
         self.returns = []
         self.stalls = []
-        # Return flag of every pair, which holds its check off until a restart
-        self.returned = [False] * PAIRS
+        # Return count z_p of every pair, saturating at RETURN_COUNT_MAX
+        self.return_count = [0] * PAIRS
+        # No move or return decided or in flight and no pair following, in the
+        # window last advanced
+        self.quiet = True
         # FFE registers and last DFE tap of every pair at its last move by -1
         self.saved = [None] * PAIRS
 
@@ -253,8 +263,21 @@ class Aligner:
         for p in self.returning:
             if not RETURN_TAPS:
                 align[p] = 0
-            self.returned[p] = True
+            self.return_count[p] = min(self.return_count[p] + 1, RETURN_COUNT_MAX)
         self.align = tuple(align)
+
+    def waits(self, pair):
+        """The pair has returned once and waits on its old alignment for the retry."""
+        return RETRY_RULE and self.return_count[pair] == 1 and self.align[pair] == 0
+
+    def checked(self, pair, state, mse):
+        """The state and return count let the check of `pair` run: before any return in
+        FFE or NEXT, and once more after one return, through the DFE state and under
+        the retry level."""
+        if self.return_count[pair] == 0:
+            return state in (STATE_FFE, STATE_NEXT)
+        return (self.waits(pair) and STATE_FFE <= state <= STATE_DFE
+                and mse < 1 << RETRY_MSE_SHIFT)
 
     def failed(self, T, state, tap_one, level_one, mse):
         """Pairs whose move by -1 has failed in window T, and the stalled ones among them.
@@ -284,7 +307,6 @@ class Aligner:
               tap_one=None, level_one=0):
         """Check of window T on the values held in it. Returns the moves decided."""
         decided = []
-        training = state in (STATE_FFE, STATE_NEXT)
         self.returning, stalled = (([], []) if tap_one is None
                                    else self.failed(T, state, tap_one, level_one, mse))
         self.returns.extend((T, p) for p in self.returning)
@@ -292,10 +314,10 @@ class Aligner:
         if RETURN_TAPS:
             self.moves.extend(Move(T, p, 1, undo=True) for p in self.returning)
         for p in range(PAIRS):
-            quiet = settings.level == 0 or mse[p] < 1 << settings.level
-            active = (settings.enable and p != ref_pair and training and settled and quiet
-                      and not self.done and not self.blocks(p, T) and not self.returned[p]
-                      and p not in self.returning)
+            level = settings.level == 0 or mse[p] < 1 << settings.level
+            active = (settings.enable and p != ref_pair and settled and level
+                      and not self.done and not self.blocks(p, T)
+                      and p not in self.returning and self.checked(p, state, mse[p]))
             step = (precursor_step(precursor[p], postcursor[p], self.align[p], settings)
                     if active else 0)
             if not step:
@@ -310,15 +332,16 @@ class Aligner:
         return decided
 
     def advance(self, T, state, counting):
-        """Settle counter and ALIGN_DONE held in window T + 1."""
+        """Settle counter and ALIGN_DONE held in window T + 1, and whether the alignment
+        is quiet in window T, which the sequencer needs to end the DFE state."""
         if counting:
             self.settle = min(self.settle + 1, SETTLE_MAX)
-        flying = any(move.in_flight(T) for move in self.moves)
-        # A pair that moved by -1 may still return until export, and a return
-        # decided in window T changes a_p only two windows later
-        watching = RETURN_RULE and state < STATE_EXPORT and any(self.follow)
-        deciding = RETURN_TAPS and bool(self.returning)
-        if STATE_DFE <= state <= STATE_REFRESH and not flying and not watching and not deciding:
+        # A pair that moved by -1 may still return while it follows the gain, and a
+        # move or return decided in window T lands only at the end of T + 2
+        pending = any(move.decided == T or move.in_flight(T) for move in self.moves)
+        self.quiet = not pending and not any(self.follow)
+        waiting = state < STATE_EXPORT and any(self.waits(p) for p in range(PAIRS))
+        if STATE_DFE <= state <= STATE_REFRESH and self.quiet and not waiting:
             self.done = True
         self.moves = [move for move in self.moves if not move.over(T)]
 
@@ -334,5 +357,5 @@ class Aligner:
         self.settle = 0
         self.follow = [0] * PAIRS
         self.returning = []
-        self.returned = [False] * PAIRS
+        self.return_count = [0] * PAIRS
         self.moves = [move if move.window <= W else replace(move, step=0) for move in self.moves]

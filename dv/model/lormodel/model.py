@@ -839,7 +839,12 @@ class RefModel:
             duration = (cfg.dur_echo, cfg.dur_ffe, cfg.dur_next, cfg.dur_dfe)[state - ECHO]
             threshold = cfg.mse_threshold[state - ECHO]
             converged = threshold != 0 and trusted and _below(mse, threshold)
-            if self.count + 1 >= max(duration, 1) or converged:
+            ends = self.count + 1 >= max(duration, 1) or converged
+            # The DFE state waits for every move and return to land and for the
+            # gain following to end, with its counter running on
+            if state == DFE and not self.aligner.quiet:
+                ends = False
+            if ends:
                 following = state + 1
                 # An average that has not run for S windows in this phase still
                 # holds the residual-mode error of the earlier ones, so it is not checked

@@ -282,11 +282,16 @@ def test_depth_follows_the_alignment(skew, step, precursor):
         assert out.rx_soft[0] == int(soft[T - 12, 0]), T
 
 
-def test_switch_index_takes_the_alignment():
+def test_switch_index_takes_the_alignment(monkeypatch):
+    # The DFE state waits until the gain following of the move has ended. The high
+    # gain keeps the MSE above the stall level, so the stall test is held off to let
+    # the move stand.
+    monkeypatch.setattr(align_rule, "STALL_MSE_SHIFT", 32)
     cfg = align_config(skew=(0, 5, 0, 0), ffe=30, nxt=10, dfe=10, **{"0x4C": 1000})
     run = Run(cfg)
     preload(run, -2000)
-    step_quiet(run, 80)
+    step_quiet(run, MOVED_WINDOW + align_rule.FOLLOW_WINDOWS + 2)
+    assert run.loops["state"][-2:] == [5, 6]
     assert run.out[-1].debug["align"][PAIR] == -1
     assert run.model.status["align_done"] == 1
     announce = len(run.out)

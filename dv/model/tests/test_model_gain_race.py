@@ -47,7 +47,11 @@ def step_to(run, window):
     step_quiet(run, window - run.model.window)
 
 
-def test_tap_one_follows_the_gain_in_eighths():
+def test_tap_one_follows_the_gain_in_eighths(monkeypatch):
+    # The DFE state lasts until the rule ends, and the random words raise the MSE
+    # above the stall level within it, so the stall test is held off to let the
+    # move stand
+    monkeypatch.setattr(align, "STALL_MSE_SHIFT", 32)
     run = Run(follow_config())
     _, dfe = preload(run, -1536)
     # aligner.align is the alignment held in the window after the last one stepped

@@ -14,6 +14,7 @@ from test_model_align import MAIN, MAIN_REGISTER, MOVED_WINDOW, PAIR, align_conf
 DECIDED = MOVED_WINDOW - 3
 BLOCK_END = DECIDED + 29
 RETURN_FLOOR = 1792
+RETRY_LEVEL = 1 << 12
 
 
 def set_tap_one(run, stated, pair=PAIR):
@@ -51,6 +52,15 @@ def expected_return(ffe, dfe, saved_ffe, saved_dfe):
 
 def held_align(run):
     return [out.debug["align"][PAIR] for out in run.out]
+
+
+def step_mse(run, count, mse):
+    """Steps with MSE_p held at `mse` for every pair. The monitor is overwritten
+    ahead of every window, so the held value does not depend on the words."""
+    shift = run.cfg.settings().mse_shift
+    for _ in range(count):
+        run.model.mse_acc = [mse << shift] * 4
+        step_quiet(run, 1)
 
 
 def test_return_gives_back_the_registers_of_the_move():
@@ -135,7 +145,8 @@ def test_return_moves_the_lane_back():
     run, _, _ = moved_run(skew=(0, 3, 0, 0))
     set_tap_one(run, RETURN_FLOOR - 1)
     T = len(run.out)
-    step_quiet(run, 60)
+    # An MSE at the retry level keeps the pair on its old alignment
+    step_mse(run, 60, RETRY_LEVEL)
     assert run.model.aligner.returns == [(T, PAIR)]
     # Output held in window T is index T - 11 - D_p, and D_p is back at SKEW + 1
     soft = run.stream("soft", 9)
@@ -187,33 +198,35 @@ def test_return_in_the_dfe_state_comes_before_the_done_bit():
     step_to(run, 200)
     assert run.loops["state"][-1] == 5 and run.out[-1].debug["align_done"] == 0
     set_tap_one(run, 1000)
-    step_quiet(run, 6)
+    step_mse(run, 40, RETRY_LEVEL)
     align_held = held_align(run)
     done = [out.debug["align_done"] for out in run.out]
     assert run.model.aligner.returns == [(200, PAIR)]
     assert align_held[200:204] == [-1, -1, -1, 0]
-    # The return clears the follow counter, and the done bit waits while it is in flight
-    assert done[201:205] == [0, 0, 0, 1]
+    # The return clears the follow counter, and the done bit waits while it is in
+    # flight and then while the pair waits for its retry in the DFE state
+    assert run.loops["state"][-1] == 5
+    assert done[201:] == [0] * (len(run.out) - 201)
 
 
-def test_returned_pair_is_not_moved_again():
+def test_returned_pair_is_not_moved_again_over_the_retry_level():
     run, _, _ = moved_run()
     set_tap_one(run, 0)
-    step_quiet(run, 4)
+    step_mse(run, 4, RETRY_LEVEL)
     ffe = run.model.coefficients()["ffe"].copy()
     ffe[PAIR, 3] = -2000 << 8
     run.model.set_coefficients(ffe=ffe)
-    step_quiet(run, 40)
+    step_mse(run, 40, RETRY_LEVEL)
     aligner = run.model.aligner
     # The precursor asks for -1 in every window, and the check stays off
     assert [(move.decided, move.step) for move in aligner.decisions] == [(DECIDED, -1)]
     assert run.out[-1].debug["align"][PAIR] == 0
-    assert aligner.returned == [False, True, False, False]
+    assert aligner.return_count == [0, 1, 0, 0]
     assert aligner.count[PAIR] == 0
 
-    # A start-up restart clears the flag
+    # A start-up restart clears the count
     aligner.restart(len(run.out))
-    assert aligner.returned == [False] * 4
+    assert aligner.return_count == [0] * 4
 
 
 def test_restart_drops_a_late_return():
