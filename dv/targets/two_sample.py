@@ -5,9 +5,19 @@ Slave role, reduced size unless --size full. On every pair but the reference pai
 r, ADC word w carries 12 x(w) / 64 + 22 x(w - 1) / 64 ADC LSB, with x the partner's
 channel symbol in soft units, and pair r carries 12 x(w) / 64. The pairs on two
 samples settle with the cursor on the larger one and move by -1 in the FFE or NEXT
-state. A run passes when every pair decides at least 99 % of its training symbols
-right from ALIGN_DONE on and its data decisions match its own partner symbol at
-least twice as often as any other symbol up to two places away.
+state. A run passes when every pair decides at least 99 % of its scored training
+symbols right and its data decisions match its own partner symbol at least twice as
+often as any other symbol up to two places away.
+
+Training is scored once the alignment is final: from the first window after the
+block of the last move or return of the run (any pair), or from ALIGN_DONE when that
+comes first. ALIGN_DONE alone would come too late, since a pair waiting for its retry
+holds it open into export.
+
+--steps fast adds faster echo and NEXT steps to the case's registers, so a returned
+pair trains under the retry level. A fast run also needs every pair but the
+reference pair to end on ALIGN -1 with DFE tap 1 above the slide-back level and at
+least 99 % of its last 800 training decisions right.
 """
 
 import argparse
@@ -22,6 +32,7 @@ import closedloop as loop
 from lorchan import Channel
 from lorchan.partner import BLOCK
 from lormodel import config as regs
+from lormodel.align import BLOCK_LAST
 from lormodel.slots import FFE_MAIN
 
 PAIRS = 4
@@ -42,9 +53,14 @@ FOLLOW_WINDOWS = 4095
 GRACES = (256, 512, 1024, 2048)
 # Training decisions scored at the end of the training phases
 TAIL_TRAINING = 800
+# Symbol index of the decision that the lanes read in a window
+INDEX_LAG = 9
+# Training level less an eighth, stated DFE tap 1 under which a pair at -1 returns
+SLIDE_FLOOR = 2048 - (2048 >> 3)
 
-# The bench's register writes put the AGC state in this window
-BENCH_AGC = 10
+# The bench's register writes put the AGC state in this window, one later with the
+# two writes of FAST_STEPS
+BENCH_AGC = {"reset": 10, "fast": 11}
 
 # ADC LSB per soft unit in 64ths: the sample of the current symbol, then the one of
 # the previous symbol
@@ -90,7 +106,14 @@ FULL_REGISTERS = {
     "DURATION_DFE": 800,
     "GROUP_EC_TAIL": 0x8200_0B09,
 }
-ADDRESSES = {**{name: getattr(regs, name) for name in FULL_REGISTERS if hasattr(regs, name)},
+# Faster echo and NEXT steps, under which a returned pair reaches the retry level
+FAST_STEPS = {
+    "GROUP_EC_HEAD": 0x0200_0707,
+    "GROUP_NEXT": 0x0400_0909,
+}
+STEPS = {"reset": {}, "fast": FAST_STEPS}
+ADDRESSES = {**{name: getattr(regs, name)
+                for name in {**FULL_REGISTERS, **FAST_STEPS} if hasattr(regs, name)},
              "MSE_THRESH_DATA": regs.MSE_THRESH_BASE + 16}
 
 
@@ -184,11 +207,12 @@ def draw(seed, near_scale=1.0):
     return ref_pair, skew, echo, crosstalk
 
 
-def stimulus(seed, reduced=True, near_scale=1.0):
-    """Channel, reference pair and register writes by name, SKEW included."""
+def stimulus(seed, reduced=True, near_scale=1.0, steps="reset"):
+    """Channel, reference pair and register writes by name, SKEW included, with the
+    register set `steps` of STEPS over the case's own."""
     ref_pair, skew, echo, crosstalk = draw(seed, near_scale)
     channel = TwoSampleChannel(seed, ref_pair, skew, echo, crosstalk, reduced)
-    writes = {**(REGISTERS if reduced else FULL_REGISTERS),
+    writes = {**(REGISTERS if reduced else FULL_REGISTERS), **STEPS[steps],
               "SKEW": sum(depth << (4 * p) for p, depth in enumerate(skew))}
     return channel, ref_pair, writes
 
@@ -204,9 +228,25 @@ def scored(channel, pair, decisions, index, align):
             for offset in OFFSETS}
 
 
+def scoring_start(done, decided):
+    """First window whose training decisions are scored: the first window after the
+    block of the last of the windows `decided` (moves and returns), or `done`, the first
+    window of ALIGN_DONE, when that is earlier. None when there is neither."""
+    starts = [window for window in (done,) if window is not None]
+    if decided:
+        starts.append(max(decided) + BLOCK_LAST + 1)
+    return min(starts, default=None)
+
+
+def retry_held(align, tap_one, tail):
+    """A pair of the fast case ends on ALIGN -1 with DFE tap 1 above the slide-back
+    level and its last training decisions right."""
+    return align == -1 and tap_one > SLIDE_FLOOR and tail >= MIN_CORRECT
+
+
 def lane_follows(training, data):
-    """Training decisions right from ALIGN_DONE on, and data decisions that match the
-    lane's own symbol clearly better than any neighbour."""
+    """Training decisions right once the alignment is final, and data decisions that
+    match the lane's own symbol clearly better than any neighbour."""
     others = max(share for offset, share in data.items() if offset)
     return training[0] >= MIN_CORRECT and data[0] >= LANE_MARGIN * others
 
@@ -227,8 +267,9 @@ def after_grace(decisions, minus):
     return peaks
 
 
-def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
-    channel, ref_pair, named = stimulus(seed, reduced, near_scale)
+def run_seed(seed, agc=None, writes=(), reduced=True, near_scale=1.0, steps="reset"):
+    channel, ref_pair, named = stimulus(seed, reduced, near_scale, steps)
+    agc = BENCH_AGC[steps] if agc is None else agc
     cfg = loop.Config()
     for name, value in named.items():
         cfg.write(ADDRESSES.get(name, regs.SKEW), value)
@@ -236,7 +277,9 @@ def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
         cfg.write(addr, value)
     limit = sum(named[f"DURATION_{phase}"] for phase in ("AGC", "ECHO", "FFE", "NEXT", "DFE"))
     model = loop.make_model("fixed", cfg, reduced=reduced)
-    runner = loop.LinkRun(model, "fixed", channel, agc + limit + 2_000 + DATA_WINDOWS)
+    # The DFE state may wait for up to four follow periods of retries
+    runner = loop.LinkRun(model, "fixed", channel,
+                          agc + limit + 2_000 + 4 * (FOLLOW_WINDOWS + 3) + DATA_WINDOWS)
     done = []
     dfe_mse = [None]
     # MSE held in every window in which a pair reads ALIGN -1 before ALIGN_DONE
@@ -264,32 +307,47 @@ def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
     taps = model.export_dfe()
     aligner = model.aligner
     stalls = set(getattr(aligner, "stalls", ()))
+    decided = [m.decided for m in aligner.decisions] + [T for T, _ in aligner.returns]
+    start = scoring_start(done[0] if done else None, decided)
     result = {"seed": seed, "ref": ref_pair, "skew": named["SKEW"], "align": align,
-              "moves": [(m.decided, m.pair, m.step) for m in aligner.decisions],
+              "steps": steps,
+              "moves": [(m.decided, m.pair, m.step, int(link.states[m.decided]))
+                        for m in aligner.decisions],
               "returns": [(T, pair, "stall" if (T, pair) in stalls else "slide-back",
-                           minus[pair].get(T)) for T, pair in aligner.returns],
+                           minus[pair].get(T), int(link.states[T]))
+                          for T, pair in aligner.returns],
               "done": done[0] if done else None, "data": link.entered.get(loop.DATA),
-              "dfe_mse": dfe_mse[0], "seconds": time.time() - began, "pairs": [],
-              "after_grace": after_grace(aligner.decisions, minus)}
+              "scored": start, "dfe_mse": dfe_mse[0], "seconds": time.time() - began,
+              "pairs": [], "after_grace": after_grace(aligner.decisions, minus)}
+    first = (start if start is not None else link.windows) - INDEX_LAG
+    data_index = []
     for pair in range(PAIRS):
-        first = (done[0] if done else link.windows) - 9
+        data = np.flatnonzero(link.mode[pair] == loop.DATA_MODE)
+        data_index.append(data[data >= data[0] + SWITCH_WINDOW] if data.size else data)
+    counted = max(min(data.size for data in data_index), 1)
+    rates, offsets = loop.symbol_errors(link, channel, counted, skip=SWITCH_WINDOW)
+    for pair in range(PAIRS):
         index = np.flatnonzero(link.mode[pair] == TRAINING_MODE)
         training = index[index >= first]
         tail = index[-TAIL_TRAINING:]
-        data = np.flatnonzero(link.mode[pair] == loop.DATA_MODE)
-        data = data[data >= data[0] + SWITCH_WINDOW] if data.size else data
+        data = data_index[pair]
         training_shares = scored(channel, pair, link.decision[pair], training, align[pair])
         data_shares = scored(channel, pair, link.decision[pair], data, align[pair])
-        result["pairs"].append({
+        tail_share = scored(channel, pair, link.decision[pair], tail, align[pair])[0]
+        row = {
             "training": (training_shares, training.size),
-            "tail": scored(channel, pair, link.decision[pair], tail, align[pair])[0],
+            "tail": tail_share,
             "data": (data_shares, data.size),
+            "symbol_errors": (float(rates[pair]), offsets[pair], counted),
             "gain": cfg.read(regs.GAIN_BASE + 4 * pair),
             "tap1": int(taps[pair][0]),
             "mse": cfg.read(regs.MSE_BASE + 4 * pair),
             "held": bool(done and data.size >= DATA_WINDOWS // 2
                          and lane_follows(training_shares, data_shares)),
-        })
+        }
+        if steps == "fast" and pair != ref_pair:
+            row["held"] = row["held"] and retry_held(align[pair], row["tap1"], tail_share)
+        result["pairs"].append(row)
     result["pass"] = all(row["held"] for row in result["pairs"])
     return result
 
@@ -297,10 +355,12 @@ def run_seed(seed, agc=BENCH_AGC, writes=(), reduced=True, near_scale=1.0):
 def describe(result):
     skew = [result["skew"] >> (4 * p) & 15 for p in range(PAIRS)]
     lines = [f"seed {result['seed']}: reference pair {result['ref']}, SKEW {skew}, "
-             f"ALIGN_DONE from window {result['done']}, data from window {result['data']}, "
+             f"ALIGN_DONE from window {result['done']}, training scored from window "
+             f"{result['scored']}, data from window {result['data']}, "
              f"{result['seconds']:.0f} s  {'PASS' if result['pass'] else 'FAIL'}"]
     for pair, row in enumerate(result["pairs"]):
-        moves = ", ".join(f"{step:+d} in {window}" for window, moved, step in result["moves"]
+        moves = ", ".join(f"{step:+d} in {window} ({loop.STATE_NAMES[state]})"
+                          for window, moved, step, state in result["moves"]
                           if moved == pair) or "none"
         parts = []
         for name in ("training", "data"):
@@ -310,16 +370,22 @@ def describe(result):
             if best:
                 text += f" (best {shares[best]:.2f} at {best:+d})"
             parts.append(text)
-        returns = ", ".join(f"{kind} in {window} at MSE {mse}"
-                            for window, returned, kind, mse in result["returns"]
+        rate, offset, counted = row["symbol_errors"]
+        parts.append(f"data symbol error rate {rate:.4f} of {counted}"
+                     + (f" at offset {offset:+d}" if offset is not None else ""))
+        returns = ", ".join(f"{kind} in {window} ({loop.STATE_NAMES[state]}) at MSE {mse}"
+                            for window, returned, kind, mse, state in result["returns"]
                             if returned == pair)
         if returns:
             moves += f"; return {returns}"
         dfe_mse = result["dfe_mse"][pair] if result["dfe_mse"] else None
-        lines.append(f"  pair {pair}: moves {moves}; ALIGN {result['align'][pair]:+d}; "
-                     f"{'; '.join(parts)}; last {TAIL_TRAINING} training {row['tail']:.4f}; "
-                     f"gain {row['gain']}, DFE tap 1 {row['tap1']}, MSE {row['mse']}, "
-                     f"at the end of DFE {dfe_mse}{'' if row['held'] else '  FAIL'}")
+        ending = ("reference" if pair == result["ref"]
+                  else "on -1" if result["align"][pair] == -1 else "not on -1")
+        lines.append(f"  pair {pair}: moves {moves}; ALIGN {result['align'][pair]:+d} "
+                     f"({ending}); {'; '.join(parts)}; last {TAIL_TRAINING} training "
+                     f"{row['tail']:.4f}; gain {row['gain']}, DFE tap 1 {row['tap1']}, "
+                     f"MSE {row['mse']}, at the end of DFE {dfe_mse}"
+                     f"{'' if row['held'] else '  FAIL'}")
     for decided, pair, peaks in result["after_grace"]:
         text = ", ".join(f"{peak} from {grace}" for grace, peak in zip(GRACES, peaks))
         lines.append(f"  pair {pair} moved by -1 in {decided}: largest MSE {text}")
@@ -331,13 +397,16 @@ def main():
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--seeds", default=",".join(map(str, SEEDS)),
                         help="comma-separated stimulus seeds")
-    parser.add_argument("--agc", type=int, default=BENCH_AGC,
-                        help="window in which the AGC state begins")
+    parser.add_argument("--agc", type=int, default=None,
+                        help="window in which the AGC state begins, by default that of the "
+                        "bench for --steps")
     parser.add_argument("--writes", default="",
                         help="register writes ADDR=VALUE,... after the case's own")
     parser.add_argument("--size", choices=("reduced", "full"), default="reduced")
     parser.add_argument("--near-scale", type=float, default=1.0,
                         help="factor on the echo and NEXT responses")
+    parser.add_argument("--steps", choices=tuple(STEPS), default="reset",
+                        help="echo and NEXT steps: the case's own or FAST_STEPS")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
@@ -346,12 +415,17 @@ def main():
     failed = 0
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_seed, seed, args.agc, writes, args.size == "reduced",
-                               args.near_scale) for seed in seeds]
+                               args.near_scale, args.steps) for seed in seeds]
+        minus = moved = 0
         for future in futures:
             result = future.result()
             failed += not result["pass"]
+            others = [pair for pair in range(PAIRS) if pair != result["ref"]]
+            moved += len(others)
+            minus += sum(result["align"][pair] == -1 for pair in others)
             print(describe(result), flush=True)
-    print(f"{len(seeds) - failed} of {len(seeds)} seeds have every pair follow the partner")
+    print(f"{minus} of {moved} pairs other than the reference pair end on ALIGN -1")
+    print(f"{len(seeds) - failed} of {len(seeds)} seeds pass")
     print("PASS" if not failed else "FAIL")
     return 1 if failed else 0
 

@@ -21,23 +21,25 @@ DFE_TAPS = 24
 GUARD = 8
 # A pair still at -1 must hold DFE tap 1 above the training level less an eighth,
 # or its return after a slide-back is due
-SLIDE_FLOOR = 2048 - (2048 >> 3)
+SLIDE_FLOOR = two_sample.SLIDE_FLOOR
 
 
 class TwoSampleSource(ChannelSource):
     """The channel of dv/targets/two_sample.py behind the AFE driver."""
 
-    def __init__(self, seed):
-        self.channel, self.ref_pair, self.writes = two_sample.stimulus(seed)
-        self.name = f"two-sample channel seed {seed}"
+    def __init__(self, seed, steps="reset"):
+        self.channel, self.ref_pair, self.writes = two_sample.stimulus(seed, steps=steps)
+        self.name = f"two-sample channel seed {seed}, {steps} steps"
 
 
 class LaneWatch:
-    """Every lane's decision at the PCS outputs from ALIGN_DONE on, with the partner
-    symbol that the lane must carry.
+    """Every lane's decision at the PCS outputs once the alignment is final, with the
+    partner symbol that the lane must carry.
 
     The scoreboard has compared the outputs with the model before the hook runs, so
-    the model's streams of the index behind a lane describe the design too.
+    the model's streams of the index behind a lane describe the design too. Rows are
+    kept from the end of the last block known so far, and once the run is over only
+    the indices from scoring_start() on count.
     """
 
     def __init__(self, env):
@@ -47,12 +49,26 @@ class LaneWatch:
         self.channel = env.run.source.channel
         env.scoreboard.window_hooks.append(self.hook)
 
+    @staticmethod
+    def decided(aligner):
+        """Windows of every move and return of the model so far."""
+        return ([move.decided for move in aligner.decisions]
+                + [window for window, _ in aligner.returns])
+
+    def start(self, aligner):
+        """First window whose training decisions are scored."""
+        return two_sample.scoring_start(self.done, self.decided(aligner))
+
     def hook(self, run, window, out):
         model = run.model
         self.states[window] = out.seq_state
         if self.done is None and model.cfg.read(regmap.addr_of("STATUS")) & regmap.STATUS_ALIGN_DONE:
             self.done = window
-        if self.done is None or not out.rx_valid:
+        if not out.rx_valid:
+            return
+        decided = self.decided(model.aligner)
+        quiet = max(decided, default=-two_sample.BLOCK_LAST) + two_sample.BLOCK_LAST + 1
+        if self.done is None and window < quiet:
             return
         settings = model.cfg.settings()
         align = regmap.align_of(model.cfg.read(regmap.addr_of("ALIGN")))
@@ -65,17 +81,28 @@ class LaneWatch:
             if mode not in (TRAINING_MODE, DATA_MODE) or (
                     mode == DATA_MODE and index < start + SWITCH_WINDOW):
                 continue
+            if self.done is None and index < quiet - two_sample.INDEX_LAG:
+                continue
             decision = -out.rx_dec[lane] if settings.polarity[lane] else out.rx_dec[lane]
             check(decision == int(model.dec[index][pair]),
                   f"window {window}: lane {lane} carries {decision}, the model decided "
                   f"{int(model.dec[index][pair])} for index {index} of pair {pair}")
             symbol = channel.cursor_symbol(index - FFE_MAIN_TAP, pair) - align[pair]
-            self.rows[pair].append((window, mode, symbol, decision))
+            self.rows[pair].append((window, mode, symbol, decision, index))
 
-    def shares(self, pair, mode):
+    def final(self, aligner):
+        """Drops the rows ahead of the scoring start, once the run has no move left."""
+        first = self.start(aligner) - two_sample.INDEX_LAG
+        for pair in PAIRS:
+            self.rows[pair] = [row for row in self.rows[pair] if row[4] >= first]
+
+    def shares(self, pair, mode, last=None):
         """Share of the lane's decisions in `mode` that match the partner symbol at
-        each offset from the one it must carry, and the count."""
+        each offset from the one it must carry, and the count, over the `last` rows
+        when given."""
         rows = [row for row in self.rows[pair] if row[1] == mode]
+        if last is not None:
+            rows = rows[-last:]
         if not rows:
             return {}, 0
         symbols = np.array([row[2] for row in rows])
@@ -87,17 +114,23 @@ class LaneWatch:
 
 class AlignSlide(LorTest):
     """Every pair but the reference pair takes its larger sample as the cursor, moves
-    by -1 in the FFE state and must decide the partner's symbols from ALIGN_DONE on."""
+    by -1 in the FFE state and must decide the partner's symbols once its alignment is
+    final."""
 
     # Two-sample seed, LOR_SLIDE_SEED. Without the return pairs 2 and 3 slide back on
     # seed 4, pairs 1 and 2 on seed 8 and pair 0 on seed 26, and pair 1 of seed 18 stalls
     # at -1 with an MSE above 100,000.
     seed = int(os.environ.get("LOR_SLIDE_SEED", "4"))
+    steps = "reset"
     data_windows = 1200
     limit = 20_000
 
     def configure(self, env):
-        env.make_source = lambda run: TwoSampleSource(self.seed)
+        env.make_source = lambda run: TwoSampleSource(self.seed, self.steps)
+
+    def final_failures(self, ref_pair, align, taps, watch):
+        """Further requirements of a variant on the state at the end of the run."""
+        return []
 
     async def read_tap(self, pair, tap):
         word = (await self.env.read(regmap.coef_address("dfe", pair, tap))).data
@@ -117,8 +150,9 @@ class AlignSlide(LorTest):
         await wait_state(env, AGC, limit=100)
         agc = min(window for window, state in watch.states.items() if state == AGC)
         self.results["AGC from window"] = agc
-        check(agc == two_sample.BENCH_AGC, f"AGC state from window {agc}, the model runs of "
-              f"two_sample.py start it in window {two_sample.BENCH_AGC}")
+        expected = two_sample.BENCH_AGC[self.steps]
+        check(agc == expected, f"AGC state from window {agc}, the model runs of "
+              f"two_sample.py start it in window {expected}")
 
         # Alignment, DFE tap 1 and MSE of every pair once ALIGN_DONE is set
         while watch.done is None:
@@ -155,13 +189,17 @@ class AlignSlide(LorTest):
         self.results["data from window"] = switched
 
         # Alignment in the design against the model's moves
-        moves = [(move.decided, move.pair, move.step)
-                 for move in env.run.model.aligner.decisions]
-        returns = list(env.run.model.aligner.returns)
-        self.results["alignment moves (window, pair, step)"] = moves
-        self.results["returns after a failed move (window, pair)"] = returns
+        aligner = env.run.model.aligner
+        moves = [(move.decided, move.pair, move.step) for move in aligner.decisions]
+        returns = list(aligner.returns)
+        self.results["alignment moves (window, pair, step, state)"] = [
+            (*move, watch.states.get(move[0])) for move in moves]
+        self.results["returns after a failed move (window, pair, state)"] = [
+            (*back, watch.states.get(back[0])) for back in returns]
         self.results["ALIGN"] = align
         self.results["ALIGN_DONE from window"] = watch.done
+        watch.final(aligner)
+        self.results["training scored from window"] = watch.start(aligner)
         status = (await env.read("STATUS")).data
         check(status & regmap.STATUS_ALIGN_DONE, f"STATUS 0x{status:08X} without ALIGN_DONE")
         expected = [sum(step for _, moved, step in moves if moved == pair)
@@ -182,7 +220,7 @@ class AlignSlide(LorTest):
             data, decided = watch.shares(pair, DATA_MODE)
             check(trained >= self.data_windows and decided >= self.data_windows // 2,
                   f"pair {pair}: {trained} training and {decided} data decisions scored "
-                  f"from ALIGN_DONE on")
+                  f"from window {watch.start(aligner)} on")
             others = max(share for offset, share in data.items() if offset)
             best = max(data, key=data.get)
             summary.append((round(training[0], 4), round(data[0], 4), best, round(data[best], 4)))
@@ -195,9 +233,46 @@ class AlignSlide(LorTest):
                     f"neighbouring symbol, at least {two_sample.LANE_MARGIN} times as many "
                     f"expected (the lane matches symbol offset {best:+d} best)")
         self.results["right in training, in data, best data offset, its share"] = summary
-        check(not failures, "from ALIGN_DONE on: " + "; ".join(failures))
+        failures += self.final_failures(source.ref_pair, align, taps, watch)
+        check(not failures, f"with training scored from window {watch.start(aligner)}: "
+              + "; ".join(failures))
+
+
+class AlignRetry(AlignSlide):
+    """The two-sample case with faster echo and NEXT steps. A pair whose move by -1
+    fails trains under the retry level on its old alignment, so every pair but the
+    reference pair must end on ALIGN -1 and decide the partner's symbols there."""
+
+    # Two-sample seed, LOR_RETRY_SEED
+    seed = int(os.environ.get("LOR_RETRY_SEED", "1"))
+    steps = "fast"
+    # A retry late in the DFE state keeps that state open for up to four follow periods
+    limit = 35_000
+
+    def final_failures(self, ref_pair, align, taps, watch):
+        failures = []
+        for pair in PAIRS:
+            if pair == ref_pair:
+                continue
+            tail, count = watch.shares(pair, TRAINING_MODE, last=two_sample.TAIL_TRAINING)
+            right = tail.get(0, 0.0)
+            if align[pair] != -1:
+                failures.append(f"pair {pair} ends on ALIGN {align[pair]:+d}, -1 expected")
+            if taps[pair, 0] <= SLIDE_FLOOR:
+                failures.append(f"pair {pair} exports DFE tap 1 at {taps[pair, 0]}, not above "
+                                f"{SLIDE_FLOOR}")
+            if count < two_sample.TAIL_TRAINING or right < two_sample.MIN_CORRECT:
+                failures.append(f"pair {pair} decides {right:.4f} of its last {count} training "
+                                f"symbols right, at least {two_sample.MIN_CORRECT} of "
+                                f"{two_sample.TAIL_TRAINING} expected")
+        return failures
 
 
 @cocotb.test()
 async def align_slide(dut):
     await run_uvm_test(AlignSlide)
+
+
+@cocotb.test()
+async def align_retry(dut):
+    await run_uvm_test(AlignRetry)
