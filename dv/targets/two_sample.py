@@ -5,7 +5,8 @@ Slave role, reduced size unless --size full. On every pair but the reference pai
 r, ADC word w carries 12 x(w) / 64 + 22 x(w - 1) / 64 ADC LSB, with x the partner's
 channel symbol in soft units, and pair r carries 12 x(w) / 64. The pairs on two
 samples settle with the cursor on the larger one and move by -1 in the FFE or NEXT
-state. A run passes when every pair decides at least 99 % of its scored training
+state, and a pair whose move fails and returns may retry once, until the DFE state
+ends. A run passes when every pair decides at least 99 % of its scored training
 symbols right and its data decisions match its own partner symbol at least twice as
 often as any other symbol up to two places away.
 

@@ -67,8 +67,8 @@ class LaneWatch:
         if not out.rx_valid:
             return
         decided = self.decided(model.aligner)
-        quiet = max(decided, default=-two_sample.BLOCK_LAST) + two_sample.BLOCK_LAST + 1
-        if self.done is None and window < quiet:
+        after_blocks = max(decided, default=-two_sample.BLOCK_LAST) + two_sample.BLOCK_LAST + 1
+        if self.done is None and window < after_blocks:
             return
         settings = model.cfg.settings()
         align = regmap.align_of(model.cfg.read(regmap.addr_of("ALIGN")))
@@ -81,7 +81,7 @@ class LaneWatch:
             if mode not in (TRAINING_MODE, DATA_MODE) or (
                     mode == DATA_MODE and index < start + SWITCH_WINDOW):
                 continue
-            if self.done is None and index < quiet - two_sample.INDEX_LAG:
+            if self.done is None and index < after_blocks - two_sample.INDEX_LAG:
                 continue
             decision = -out.rx_dec[lane] if settings.polarity[lane] else out.rx_dec[lane]
             check(decision == int(model.dec[index][pair]),
