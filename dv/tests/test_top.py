@@ -75,9 +75,6 @@ def test_align_depths():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_depths")
 
 
-@pytest.mark.xfail(reason="pair 1 at SKEW 0 moves by -1 and, also with DFE tap 1 following "
-                   "the gain, retrains to only 69 % of the partner's symbols right; the design "
-                   "matches the model", strict=False)
 def test_align_short():
     run_top("top_align", "lor_reduced.f", "top_reduced", testcase="align_short")
 
