@@ -23,8 +23,9 @@ GROUP_unit-b := dv/unit/csr dv/unit/front dv/unit/slicer dv/unit/ffe
 TOP_KEYS_a := random_closed_loop and (1 or 2) or pslverr_timing or role_output or loop_quiet \
   or pair_map_copy or follow_drop or reference_tap
 TOP_KEYS_b := random_closed_loop and (3 or 4) or switch_window or count_windows or first_strobe \
-  or output_fill
-TOP_KEYS_c := pair_skew or quiet_after_drift or interrupts or self_check or held_history
+  or output_fill or (align_retry and 4)
+TOP_KEYS_c := pair_skew or quiet_after_drift or interrupts or self_check or held_history \
+  or (align_retry and 8)
 TOP_KEYS_d := modulo_wrap or steady_code or (align_slide and 4)
 TOP_KEYS_e := registers or resets or hold_search or startup_restart or reference_pair \
   or (align_slide and 26)
