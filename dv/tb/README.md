@@ -65,7 +65,7 @@ computation on the plant.
 | `test_random_closed_loop[1-4]` | reduced | 4,000 windows on a 1 to 10 m channel with random skew, map, polarity, clip bursts, impulses and low-power requests | 50 to 150 s |
 | `test_pair_skew_startup` | reduced | Pair 1 two and a half symbols behind the reference pair, pairs 2 and 3 by a half and one and a half, deskewed by `SKEW`. Short start-up and 1,200 data windows in data mode on every pair | 92 s |
 | `test_align_depths` (slow) | reduced | Pair 1 twelve and a half symbols and pair 2 half a symbol behind the reference pair on 1 m, deskewed at `SKEW` 0 and 12. Start-up of about 82,000 windows with `ALIGN_CTRL` 0x0014_0541 (ENABLE, DWELL 4, MINUS 5, LEVEL 0, PLUS 20, SETTLE 0). Both pairs move by -1 in the FFE or NEXT state (FIFO depths 2 and 14), `ALIGN` read on both sides of each move, `ALIGN` and `ALIGN_DONE` in data mode, 99 % of the last 800 data decisions of every pair match the partner and every lane carries the partner symbol that the channel's deskew at the end puts there (see below) | 845 to 869 s processor, 83,270 windows (moves in windows 39,794 and 39,850, data from 82,068, channel deskew 13 / 0 / 12 / 13 at the end) |
-| `test_align_short` | reduced | The same moves in a short start-up with the timing loop never started: pair 2 arrives 0.63 of a symbol before the reference pair and pair 1 twelve symbols after pair 2, `SKEW` 12 / 0 / 12 / 12, fast canceller and FFE steps and `ALIGN_CTRL.MINUS` 7. Pairs 1 and 2 move by -1 in the FFE state, the checks of `test_align_depths` apply and the channel's deskew must still be the one written, so every lane carries the same partner symbol. Marked expected to fail: since the LMS steps round halves away from zero, pair 1 moves but does not retrain. With DFE tap 1 following the gain after the move it decides 69 % of the partner's symbols right (45 % before), and the scoreboard found no difference between the design and the model before the final check (README known issues) | 163 to 178 s processor, 14,762 windows (moves in windows 7,138 and 7,154) |
+| `test_align_short` | reduced | The same moves in a short start-up with the timing loop never started: pair 2 arrives 0.63 of a symbol before the reference pair and pair 1 twelve symbols after pair 2, `SKEW` 12 / 0 / 12 / 12, fast canceller and FFE steps and `ALIGN_CTRL.MINUS` 7. Pair 2 moves by -1 in the FFE state and pair 1 in the NEXT state, the checks of `test_align_depths` apply and the channel's deskew must still be the one written, so every lane carries the same partner symbol. Pair 1 moves late, and the DFE state now waits until its gain following has run out, so it retrains before export and every lane decides all its data symbols right (the case failed while export could follow the move within 4,095 windows) | 173 s wall, 16,525 windows (moves in windows 8,383 and 11,215, data from 15,323) |
 | `test_align_plus` | reduced | Pairs 1 and 2 arrive 0.72 of a symbol after the reference pair and pair 1 twelve symbols later still, `SKEW` 12 / 0 / 12 / 12. Short start-up with the timing loop running from the FFE state at `TED_KP` 6 and `TED_KI` 16 (`LOOP_GAIN` 0x1006_060A), a 16,000-window FFE state and `ALIGN_CTRL` 0x0002_0041 (ENABLE, DWELL 4, MINUS 0, LEVEL 0, PLUS 2, SETTLE 0). The loop moves the phase until the two pairs' trained sample lies ahead of a larger one, and both move by +1 in the FFE state (FIFO depths 0 and 12). The checks of `test_align_depths` apply. Marked expected to fail: the moved pairs' digital gain runs down to 0 and they decide 7 % of the partner's symbols right, with the design matching the model in every window (README known issues) | 214 to 230 s wall, 218 to 241 s processor, 24,762 windows (moves in windows 15,026 and 17,382, data from 23,560, channel deskew 13 / 0 / 12 / 13 at the end) |
 | `test_quiet_after_drift` | reduced | Quiet with a silent partner while our echo drifts by 3 %, then refresh with the MSE alarm armed at four times the settled MSE. No retrain, restart or alarm | 96 s |
 | `test_modulo_wrap` | reduced | 400 partner symbols of +15 and -15 in data mode, soft values beyond the modulo boundary on every pair | 80 s |
@@ -91,7 +91,9 @@ computation on the plant.
 | `test_held_history` (`retrain_history_ffe`, `_next`, `_dfe`, `retrain_echo_dfe`) | reduced | Short start-up to data mode on random words, every DFE tap written through the window forty windows into data, then an MSE-alarm retrain into the FFE, NEXT or DFE state. The soft output and decision of the first training index after the retrain must take the held history a(m) to a(m-23), and a history one place off must give other values. `retrain_echo_dfe` adapts the DFE from the echo state and retrains into it, and all 96 DFE taps read through the window must follow the update rule with entry k of the held history (all +1 for a residual-mode index) | 9 to 13 s processor |
 | `test_window_reference_pair` | reduced | In idle a `CTRL` write moves `REF_PAIR`, ending in each of the 12 round cycles, and a write to FFE tap 3 of the new reference pair starts in the next cycle. It must end with `PSLVERR` in its third access cycle and leave the tap as it was, and the same write to the pair that has just stopped being the reference pair must be accepted | 12 s processor |
 | `test_acquired_after_refresh` | reduced | Master role, `TED_ACQUIRE` 8, quiet and refresh of 10 windows, then the reference pair's ADC word held at 1023 into data mode so that its clip block keeps the loop from running. `STATUS` must read 0x867 in the first data window and 0x8E7 from the second, with the loop idle | 13 s processor |
-| `test_align_slide[4]`, `[8]`, `[18]`, `[26]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state, and every pair that moves returns after a stall (three returns per seed, windows 5,773 to 7,814). Without the return some of them slide back (seeds 4, 8 and 26) or stall at -1 with an MSE above 100,000 (seed 18, pair 1), and the earlier return, which changed only the deskew depth, left seeds 4, 18 and 26 under 99 % (98.9, 86.2 and 92.4 %). When `ALIGN_DONE` sets, `ALIGN`, DFE tap 1 and `MSE_p` are read, and every pair still at -1 must hold tap 1 above 1,792 (the training level less an eighth). From `ALIGN_DONE` on every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. The MSE is not checked against the other pairs, because a healthy reference pair ends the DFE state at up to 5.3 times the median of the others in the model (seeds 1 to 40, before the return took the taps back) against 7.7 times for the stalled pair | 190 to 200 s wall and 197 to 225 s processor each |
+| `test_align_slide[4]`, `[8]`, `[18]`, `[26]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state, and every pair that moves returns after a stall (three returns per seed, windows 5,773 to 7,814). No pair reaches the retry level of `2^12` in this short start-up, so each stays at 0 and holds `ALIGN_DONE` open until export. Without the return some of them slide back (seeds 4, 8 and 26) or stall at -1 with an MSE above 100,000 (seed 18, pair 1), and the earlier return, which changed only the deskew depth, left seeds 4, 18 and 26 under 99 % (98.9, 86.2 and 92.4 %). When `ALIGN_DONE` sets, `ALIGN`, DFE tap 1 and `MSE_p` are read, and every pair still at -1 must hold tap 1 above 1,792 (the training level less an eighth). From the end of the block of the last move or return (or from `ALIGN_DONE` if that is earlier) every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. The MSE is not checked against the other pairs, because a healthy reference pair ends the DFE state at up to 5.3 times the median of the others in the model (seeds 1 to 40, before the return took the taps back) against 7.7 times for the stalled pair | 190 to 200 s wall and 197 to 225 s processor each |
+| `test_align_retry[4]`, `[8]` | reduced | The two-sample stimulus of `test_align_slide` with faster echo and NEXT steps (`GROUP_EC_HEAD` 0x0200_0707, `GROUP_NEXT` 0x0400_0909), which bring a returned pair's MSE under the retry level. Two pairs of each seed stall after their move by -1 and return (one of them in the NEXT state on seed 4). Every pair but the reference pair must end on `ALIGN` -1 with the exported DFE tap 1 above 1,792, decide 99 % of its last 800 training symbols right and carry its own symbol in data, besides the checks of `test_align_slide`. Without the retry the returned pairs ended at 0 with tap 1 between -132 and 158 | about 300 s each |
+| `test_export_after_return[515\|516-tap\|align]`, `test_export_after_move[tap\|align]` | reduced | Slave role, random ADC words, FFE and DFE groups frozen. DFE taps and FFE taps 3 and 5 of pair 1 are written so that the check moves it by -1, and the DFE duration is set so that the stall test decides its return in the last or next-to-last DFE window (return cases), or `ALIGN_CTRL.ENABLE` is written so that the move is decided in the last NEXT window of a one-window DFE state (move cases). The partner announces in the first export window. `STATUS` is read in its slot 0, then at once the DFE tap served in slot 2 of the second export window (`tap`) or `ALIGN` in slot 2 of the first (`align`). Every DFE tap and `ALIGN` read from the first export window on must equal a second read 160 windows later in data, the taps must equal the written values after the move and the return, and the DFE state must last until three windows after the return decision. Before the DFE state waited for the alignment, four of the six cases read a value that changed after `EXPORT_READY` | 11 s each |
 | `test_pslverr_timing` | reduced | A monitor checks `PSLVERR` in every cycle over about 700 transfers: reads and writes that succeed, every hole of the register map, window addresses outside the blocks, partial strobes, the main tap and the pinned precursor, window accesses with `DP_READY` low and across a soft reset, back to back and after idle gaps. `PSLVERR` must be high exactly in the last cycle of each transfer that the interface's tables make an error, and low in every other cycle | 24 to 28 s |
 | `test_role_output` | reduced | `CTRL.ROLE_MASTER` written 0 to 1 and back in idle, ending in each of the 12 round cycles, between writes that must not move it. `afe_role_master_o` must change in the cycle that the copy rule gives, and equal the model's copy in every window | 7 to 9 s |
 | `test_loop_quiet` (`master_quiet`, `slave_search`, `slave_running`) | reduced | Quiet and refresh in data mode with the timing loop running. The master-role follower, the slave-role hold search and a released slave loop on a constant detector stand through quiet and refresh (the slave phase turns by the integral only), `PHASE_ACQUIRED` clears and the loop runs again in data | 9 to 17 s each |
