@@ -51,7 +51,11 @@ converged. Registers, interrupts and a coefficient window sit on APB4.
   move by -1 that fails, because DFE tap 1 shows that the pair slid back or
   its error stays high, returns the pair to its old alignment with the taps
   that the move dropped, saved at the move edge, and the rest of what the
-  LMS engine learned since, shifted back. The check is on at reset.
+  LMS engine learned since, shifted back. The pair then tries the move once
+  more when its MSE is under `2^12`, also in the DFE state, and the DFE state
+  ends only when no move or return is in flight and no gain following runs,
+  so `ALIGN` and the exported DFE taps are final from the first export
+  window. The check is on at reset.
 - One LMS engine with 128 multiply lanes and 8 DFE lanes, every tap updated
   once every four symbols, 8 guard bits per coefficient, leak toward zero,
   canceller steps normalized by the pair's digital gain, every step rounded
@@ -353,16 +357,16 @@ every layout above comes from the flow alone.
 | The slave-role acquisition locks on a wrong frequency when it starts before the echo canceller has trained or ends before the last gear settles | The echo residue gives the detector a mean of its own. On the reduced 1 m channel of seed 1 a start at 8,192 in a 20,000-window echo state ended at -34 ppm with the partner on our frequency, and a 1 m start-up with the shortened phases of the link check ended the echo state at +17 ppm with the partner at +100 ppm (the training loop pulled it right after the release). The reset values suit the reset echo state of 60,000 windows, shortened start-ups scale `TED_FREQ` and `TED_GEAR.STEP` with it, and the reduced-size `test_slave_ppm` runs with the acquisition off, because its 1,500-window echo state is too short. The slow reduced-size link cases (`test_link_after_full_startup`) also run with the acquisition and the gears off: with them on, `quiet_after_drift_link` failed its refresh check (pair 0's MSE 190 after the refresh against 91 before the quiet with `TED_FREQ` at its reset value, and 1,571 against 851 with 2,048), and `modulo_wrap_link` reached no data state within 100,000 windows at the reset value. So no top-level test runs the acquisition through to data mode. Only the short `test_acquisition` cases run it at the top level, bit-exact through the echo state. A detector whose mean does not depend on the echo residue would remove this |
 | Three slow reduced-size link cases fail their link checks and are marked expected to fail | With the acquisition and the gears off, as set for them: `quiet_after_drift_link` reads pair 0's MSE at 164 after the refresh against 59 before the quiet (limit 1.5 times), and the commit this landing started from gives 161 against 59, so it predates this work. `modulo_wrap_link` decides 98.3 % of pair 1's symbols next to the wrap point right against 99 %. `test_slave_ppm` sees one code wrap in data mode (window 18,993) by window 40,126 where two are expected. Its wraps are now counted on the code taken the short way round, and the previous count, a jump of more than 512 codes, could count a code that jitters across 0. Not located. None of the three is in `make test`, and all three matched the model in every window (`make test-full`) |
 | Pairs half a symbol behind the reference pair miss the SNR criterion at 30 m, and at 100 m on seed 3 | Data mode holds at every length on seeds 1 to 3. At 30 m no pair moves, as the bound wants, and pairs 1 to 3 miss by up to 3.1 dB (seed 2), and the double-precision model misses too (pairs 2 and 3 of seed 1 by 0.7 and 0.3 dB). The gap is the FFE's adaptation: a first precursor left at the timing target on pairs that adapt tap 3 (1.6 to 2.4 dB) and a tail not shortened past the precoder taps (0.9 to 1.6 dB), located with `stages.py`. An FFE `MU_TRACK` of 10 instead of 12 made 30 m seed 1 pass, but it was tried on that channel only and the reset value is unchanged (`dv/targets/README.rst`, The 30 m gap). At 100 m pair 2 of seed 3 misses by 0.7 dB |
-| `test_align_short` fails: its pair 1 moves by -1 and does not retrain | After a move by -1 DFE tap 1 now follows the gain in eighths for 4,095 windows (specification, The move), which made the reduced `pair_skew_link` stimulus hold at 7 of 7 start windows in the model (3 of 7 before) and the 1 m half-skew runs pass. In `test_align_short` pair 1 still decides only 69 % of the partner's symbols right (45 % before), bit-exact with the model. In the model the starts that still fail have a pair that moves late (4,000 windows before data) or never, which the rule cannot help (`dv/targets/README.rst`, A rising gain after a move by -1). The test passed before the LMS rounding change. The slicer unit bench has no case of the rule yet, and the checker of `lor_align` covers only its 4,095 windows (`a_follow_windows`), not the scaling, so the scaling is checked only by that top-level run and the rest of `make test`. `test_align_plus` reaches a move by +1 at `SKEW` 0 and 12, bit-exact, but with `PLUS` 2 only, and the moved pairs' gain runs down to 0 (7 % right), so it is marked expected to fail too. No model run reached a move by +1 at the reset `PLUS` |
+| `test_align_plus` fails: its pairs move by +1 and their gain runs down to 0 | It reaches a move by +1 at `SKEW` 0 and 12, bit-exact, but with `PLUS` 2 only, and the moved pairs' gain runs down to 0 (7 % right), so it is marked expected to fail. No model run reached a move by +1 at the reset `PLUS`. The slicer unit bench has no case of the gain following after a move by -1, and the checker of `lor_align` covers only its 4,095 windows (`a_follow_windows`), not the scaling, so the scaling is checked by the top-level runs only |
 | Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). R6-1 and R6-4 apply to a return after a failed move as to a move. Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
 | The stall test also returns moves by -1 that would have held | The test asks for an MSE of at least `2^17` from 512 windows after the move edge. On the two-sample stimulus of `dv/targets/two_sample.py` (reduced, near scale 1.0, seeds 1 to 24) 42 of the 60 moves by -1 return, 41 of them on the stall test, and 21 of those had held with the depth-only return, because with `MSE_CTRL` 6 the 64-window average of a held move still runs above that level for hundreds of windows. Every returned pair then trains on its old alignment and every lane follows the partner (24 of 24 seeds, 17 before), and on the four seeds of `test_align_slide` every move returns. No level and grace separated the held moves from the two true stalls of those seeds (`dv/targets/README.rst`, Return after a failed move). The 1 m half-skew runs of `snr.py` at the reset `LEVEL` and at `LEVEL` 0 make no return. No full-size run stalls, so the stall test has run at reduced size only |
-| A pair that returns after a failed move keeps its old alignment until a start-up restart | The return flag keeps the pair's check off, because the returned taps bring back the precursor that asked for the move. With the earlier return, which changed only the depth, a pair without the flag moved and slid back a second time and lost the training time (96.91 % right on seed 3 of the two-sample runs). On the specification's 1 m example that alignment is the worse one, with the cursor on the larger sample and a precursor the FFE must cancel |
+| A pair that returns too late to reach the retry level exports on its old alignment | A returned pair retries its move once when its MSE is under `2^12`, but the DFE state does not wait for that, because nothing bounds how long the error takes to come down (design review R8-5). The export check then restarts the start-up when the pair's MSE is above `MSE_THRESH_DATA`. On the two-sample stimulus with its own canceller steps no pair gets under `2^12` in the reduced start-up, so every returned pair of `test_align_slide` exports at alignment 0 |
+| On the two-sample stimulus the retry does not lower the data errors | With the faster canceller steps of `test_align_retry` every pair ends on alignment -1, but the short start-up leaves the cancellers' step noise and DFE tap 1 (the precoder's largest tap, about 1.8 times the cursor) far from converged, so the lanes at -1 decide 29 to 51 % of the PAM-16 symbols wrong against 18 to 27 % for the pairs left at 0 without the retry. Every lane still follows its partner. With the cancellers frozen and no echo the moved pairs of this stimulus reach an MSE of 33 to 88 and decide every data symbol right, and the long 1 m half-skew runs of `snr.py` hold the moved pairs at about 46 dB |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
 | The master role holds the link across the symbol boundary only under a slow far-end drift | At 30 m a drift of one code every 1,024 windows crosses with no symbol errors. A drift of one code every 256 windows, or a far-end step of 0.27 to 0.39 UI, loses the link, and at 1 m so do the steps of 0.28 to 0.54 UI of `master_100m.py` on seeds 1 to 3, because every code step moves the sampled echo and NEXT and the cancellers follow at their tracking steps. At 100 m the master-role start-up does not reach a working link at all (the phase walks hundreds of codes in the FFE state after the echo state trained the cancellers at code 0), so a crossing cannot be judged there |
 | Most top-level crossing cases run without a working link | Seven crossing cases in `make test` drive the follower with a held reference-pair ADC word and no working link (`dv/tb/README.md`). Only `cross_both_ways_link` and `path_length_link` (slow) cross on a working link, once each way. Two crossings in the same direction on a working link, a block at +2 in data and a block at -2 before data are not reached at the top level |
-| With `DURATION_DFE` under 3 an alignment move can land in the export state (R5-4) | The reset values keep it far away. A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8). The design review names where each fix belongs |
-| A return decided in the last two DFE windows lands in the export state (R7-2) | It needs a DFE state that ends within about 4,095 windows of a move by -1 and an export check that passes or is off. The FFE and DFE taps then change after `EXPORT_READY`. The reset durations keep it far away. Worked through on paper, not run. The design review names where the fix belongs |
+| A diagnostics search started during the walk back after a restart reports a tap of the old offset with the new one (R5-8) | Worked through on paper, not run. The design review names where the fix belongs |
 | A realignment also skips the FFE and DFE updates read in its two carry windows | The line move does not concern those taps, but the skip comes with the qualify that also feeds the MSE average. It costs two windows of their adaptation per realignment (R5-3) |
 | The channel's far-end pulse table keeps 96 taps built on a 384-symbol grid and drops the slow skin-effect tail of the longer cables | The dropped part is -84.2, -51.7 and -35.7 dB of the far-end pulse energy at 1, 30 and 100 m (seed 1), nearly all of it past what the FFE and DFE reach, so the channel hides residual ISI of about -40 to -46 dB against the cursor at 100 m after the equalizer. A table of 3,072 taps on an 8,192-symbol grid keeps it to -60.8 dB and left the 100 m start-up passing (symbol errors 0.20 / 0 / 0 / 0.57 %, SNR 29.53 / 32.06 / 34.30 / 28.22 dB), but the channel's block path then took about 100 s for 400,000 words against the 60 s of `test_block_generation_is_fast`, so it is not in. `test_plant_keeps_the_far_end_to_60_db` marks 30 and 100 m expected to fail |
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
