@@ -201,8 +201,8 @@ taken on the channel before it.
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
 | Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,999 um2 (0.1420 mm2), per unit below | `make synth` |
 | Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +110.4 ps, from the sequencer state to the look-ahead sums of `lor_slicer` | `make synth` |
-| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -400,383.3 ps and removal +4,874.5 ps, with 66,285 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +821.8 ps, removal at least +26.4 ps) | `make synth`, `make pnr` |
-| Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (`lor_seq` on 8046aa1, `lor_align` on bd640af), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -400,383.3 ps and removal +4,874.5 ps, with 66,285 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +828.1 ps, removal at least +35.3 ps) | `make synth`, `make pnr` |
+| Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (548298c), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
@@ -239,8 +239,8 @@ and the worst removal slack is +4,874.5 ps. This is a
 miss. It shows only that the nets must be buffered, and the buffered figure
 needs a placed `lor_top`, which has not been made. The laid-out units take
 their `rst_ni` with a 500 ps input delay, which gives the top-level reset
-tree 30 % of the period, and meet recovery with +1,057.4 ps (`lor_seq`) and
-+821.8 ps (`lor_align`) at WC.
+tree 30 % of the period, and meet recovery with +973.7 ps (`lor_seq`) and
++828.1 ps (`lor_align`) at WC.
 
 Before the slot copies the worst paths ran from the slot counter of
 `lor_afe_if` (`slot_q[0]`) into the last carry-save level of the echo
@@ -270,9 +270,9 @@ earlier than 66.5 ps after the clock edge. That is the hold of `DFFASRHQNx1`
 in the RVT Liberty files (26.5 ps at SS and 17.2 ps at FF for a 20 ps data
 edge against a 40 ps clock edge, the larger taken at both corners) plus
 40 ps of skew between the clock pins of two units. The top-level clock tree
-is not built, so we allow between two and three times the skew that clock
-tree synthesis leaves inside `lor_seq` and `lor_align` (15.8 and 13.7 ps
-after routing). Only the top-level `rst_n` has a false path, because it
+is not built, so we allow about two to two and a half times the skew that
+clock tree synthesis leaves inside `lor_seq` and `lor_align` (20.8 and
+16.2 ps after routing in the runs of the table below). Only the top-level `rst_n` has a false path, because it
 reaches nothing but the clears of the two synchronizers (`syn/synth_top.sh`
 stops otherwise), whose second stage resolves a release anywhere in the
 cycle. Hold repair aims 20 ps above zero
@@ -306,13 +306,22 @@ the end, every net routed with no DRC violation and no negative slack:
 
 | Unit | Size | Commit | Cells after synthesis | Port bits | Area (um2) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | Recovery WC / BC (ps) | Removal WC / BC (ps) | Power WC / BC (mW) | Wall time |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lor_seq | reduced (the same RTL as full) | 8046aa1 | 3,159 | 967 | 441.0 | 60 % | +65.8 / +386.5 | +33.6 / +17.8 | +1,057.4 / +1,112.3 | +42.5 / +29.3 | 0.55 / 0.88 | 12 min |
-| lor_align | full | bd640af | 2,774 | 1,060 | 413.0 | 47 % | +361.2 / +526.0 | +45.2 / +24.4 | +821.8 / +1,002.9 | +45.8 / +26.4 | 0.54 / 0.86 | 9 min |
+| lor_seq | reduced (the same RTL as full) | 548298c | 3,137 | 968 | 440.0 | 60 % | +27.2 / +373.3 | +36.6 / +18.4 | +973.7 / +1,071.7 | +45.3 / +35.3 | 0.45 / 0.72 | 24 min |
+| lor_align | full | 548298c | 2,772 | 1,061 | 417.0 | 48 % | +30.4 / +371.9 | +41.3 / +23.2 | +828.1 / +1,017.8 | +65.3 / +36.1 | 0.53 / 0.85 | 18 min |
 
-The worst setup and hold paths of `lor_seq` are its feed-throughs from
+Both units were laid out again with the retry and the DFE state that waits
+for a quiet alignment, side by side on a machine loaded with simulations,
+which the wall times reflect. The quiet flag is a combinational output of
+`lor_align` (the decision of the window, its flight and the follow counters)
+and enters the next-state logic of `lor_seq`. With the 30 % port budget on
+each side this path now sets the worst setup slack of both units at WC
+(+30.4 and +27.2 ps, against +361.2 and +65.8 ps before). At the top level
+it is one register-to-register path through both units, which `make synth`
+times (see Area and timing per unit). The
+worst hold paths of `lor_seq` are its feed-throughs from
 `cfg_i` to the outputs (`seq_all_loop_o`, `seq_lms_group_o`), which carry the
 input's 20 ps and must still meet the receiver's 66.5 ps, so hold repair
-places delay cells on them, which leaves +65.8 ps of setup slack at WC. The
+places delay cells on them. The
 first `lor_seq` run on these constraints, with a hold repair margin of zero
 (commit 2440d19, 48 min on the loaded machine), routed cleanly but missed
 removal at WC by 4.5 ps at a reset pin and hold at BC by 0.6 ps at
@@ -320,12 +329,10 @@ removal at WC by 4.5 ps at a reset pin and hold at BC by 0.6 ps at
 +0.6 ps) on the estimated parasitics, so the repair margin was raised to
 20 ps, and the second run passed.
 
-`lor_align` was laid out with the return after a failed move, which goes
-through the move pipeline with its own undo flag. Its previous layout, with
-the depth-only return (239a7e0, 2,799 cells), met every check too, with
-recovery +875.1 / +1,026.8 ps and removal +56.2 / +36.2 ps. Detailed routing
-takes most of the time (7 of the 12 minutes of `lor_seq` and 4 of the 9
-minutes of `lor_align`, which ran beside a full-size `make synth`), and `lor_ffe`
+The earlier layouts of `lor_align` (bd640af with the return after a failed
+move, and 239a7e0 with the depth-only return) and of `lor_seq` (8046aa1)
+met every check too. Detailed routing takes most of the time (21 of the 24
+minutes of `lor_seq` and 15 of the 18 minutes of `lor_align`), and `lor_ffe`
 and the larger units were not started. The `lor_ffe` run of an earlier
 landing passed floorplan (5,843 um2, 52 %, +1.3 ps setup slack at WC) under
 the previous constraints and was not finished.
