@@ -143,21 +143,22 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's code (bb69eee) from a fresh clone with an empty HOME and
-`CI=true`, beside a full-size `make synth` and the slow tests of
-`make test-full`. Every step passed in 1,378 s (23.0 min), against 1,352 s
-for the previous landing's run with nothing beside it. The two new seeds of
-`test_align_slide` went into groups top-e and top-g.
+this landing's code (f6a9acc) from a fresh clone with an empty HOME and
+`CI=true`, beside a full-size `make synth`, the slow tests of `make test-full`
+and the model target runs. Every step passed in 1,179 s (19.7 min), against
+1,378 s for the previous landing's run. The two new `test_align_retry` cases
+went into groups top-b and top-c, and the six `test_align_export` cases into
+top-f.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
-| install | 2 s | pinned packages present |
-| lint and elaboration | 173 s | clean |
-| first build of the reduced `lor_top` | 173 s | self-check passed |
-| formal | 173 s | seven proof and cover tasks passed |
-| mutants | 436 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 937 s | 551 passed, 5 expected failures |
-| unit benches and top-level groups | 1,378 s | every group passed, the slowest in 1,192 s with one expected failure |
+| install | 1 s | pinned packages present |
+| lint and elaboration | 138 s | clean |
+| first build of the reduced `lor_top` | 138 s | self-check passed |
+| formal | 138 s | seven proof and cover tasks passed |
+| mutants | 296 s | 28 of 30 killed, the two waived rows survived |
+| model tests | 655 s | 584 passed, 5 expected failures |
+| unit benches and top-level groups | 1,179 s | every group passed, the slowest in 1,029 s with one expected failure |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
