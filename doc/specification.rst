@@ -558,10 +558,12 @@ that returns too late to reach ``2^R_retry`` before the DFE state ends
 exports on its old alignment. The DFE state does not wait for it, because
 nothing bounds how long its error takes to come down. The export check then
 restarts the start-up when its error is above ``MSE_THRESH_DATA``. The failures come from moving while the error is
-still large (``LEVEL`` 0 or a high ``LEVEL``). Under ``2^R_retry`` the moves
-of the two-sample runs held, and the level lies well above the floor of the
-old alignment, so a returned pair reaches it (``dv/targets/README.rst``,
-Retry after a return). A ``LEVEL`` under 12 applies to the retry as well.
+still large (``LEVEL`` 0 or a high ``LEVEL``). The level lies well above the
+floor of the old alignment. On the two-sample stimulus with faster canceller
+steps every one of the 30 returned pairs of seeds 1 to 24 reached it in the
+DFE state and its retry held, while with the stimulus's own steps the short
+start-up brings only 1 of 42 returned pairs under it before export
+(``dv/targets/README.rst``, Retry after a return). A ``LEVEL`` under 12 applies to the retry as well.
 The single retry bounds the moves of a pair in the DFE state to one, which
 bounds the wait of the DFE state below. A move by +1 has no return,
 since it delays the whole trained filter and the pair decides as it did
