@@ -193,24 +193,25 @@ taken on the channel before it.
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 and -100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with the acquisition start and gear step scaled to the shortened echo state (315 s for the three) | `make test` (`dv/targets/test_link.py`) |
 | Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. The slow `test_align_depths` moves pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (both on this landing's final RTL, 1,244 and 1,171 s). `test_align_short` in `make test` makes the same moves bit-exact but pair 1 does not retrain (expected to fail, see the known issues). `test_align_slide` runs the two-sample stimulus on seeds 4, 8, 18 and 26, where moves by -1 slide back or stall, and every pair returns after its failed move and every lane follows the partner from `ALIGN_DONE` on (seeds 4, 18 and 26 failed with the depth-only return). Further cases pin documented timings directly, beside the model: `PSLVERR` in every cycle, the role output, window accesses around the first strobe, `PAIR_MAP` of a window request, the gain and the copy at window 0, the windows from which the counters count, the switch window across a retrain, the timing loop in quiet and refresh, the follow write-back at a second move, a depth change before a FIFO is filled and the reference pair's tap 3 (`dv/tb/README.md`) | `make test`, `make test-full` |
-| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). `make test-full` on the code this landing started from (24b37c6, whose RTL differs from this landing's only in the return after a failed move) passed both (1,291 and 1,181 s wall beside other builds), with 19 passed, 3 expected failures and `test_diag_reflections_full` failing (known issues) in 8,565 s. Not run on this landing's final RTL | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). `make test-full` on the code this landing started from (1cb4442, whose RTL differs from this landing's only in the retry and the DFE wait) passed both (1,264 and 708 s wall beside other builds), with 19 passed and 4 expected failures, `test_diag_reflections_full` among them (known issues), in 8,420 s. Not run on this landing's final RTL | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
 | Formal: deskew FIFO order and depth | proof | PASS, k-induction at depth 3, full size (depths 0 to 14, 16 entries). The cover task reaches a read at depth 14 | `make formal` (`deskew`) |
 | Formal: deskew FIFO with placeholders and second reads | proof | PASS, k-induction at depth 3, full size. The cover task reaches a read at depth 14, a placeholder read and a second read | `make formal` (`deskew_realign`) |
 | Mutants (deliberate test bugs) | 30 rows, at most 2 waived | 30 rows: three rows whose lines left `lor_csr` were dropped and three drawn from the transmit-line feed and the follower, all three killed. The full run is in the CI figures below. M09 and M23 waived as equivalent (`dv/mutants/waivers.tsv`) | `make mutants` |
 | Coverage of `rtl/` | 90 % of lines and branches | not measured on this landing's RTL. A `make coverage` run on an intermediate commit finished its two unit-bench groups (pytest status 0 after 3,044 s) but not its eight top-level coverage builds and runs within 77 minutes on the shared machine, and it was stopped to leave the machine to CI. The last figures, from the previous landing's partial run, were 97.9 % of lines and 94.2 % of branches after the exclusions over the units those runs reach | `make coverage` |
-| Standard-cell area, full size | at most 0.15 mm2 | PASS: 141,999 um2 (0.1420 mm2), per unit below | `make synth` |
-| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +110.4 ps, from the sequencer state to the look-ahead sums of `lor_slicer` | `make synth` |
-| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -400,383.3 ps and removal +4,874.5 ps, with 66,285 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +828.1 ps, removal at least +35.3 ps) | `make synth`, `make pnr` |
+| Standard-cell area, full size | at most 0.15 mm2 | PASS: 142,103 um2 (0.1421 mm2), per unit below | `make synth` |
+| Setup slack at 1.667 ns, slow corner, before placement | no negative slack | PASS: worst +108.0 ps, from a configuration register through the monitor's MSE, the alignment check and its quiet flag into the state counter of `lor_seq` | `make synth` |
+| Reset recovery and removal at 1.667 ns | no negative slack | not met before placement: recovery -400,407.4 ps and removal +4,874.5 ps, with 66,289 reset pins on one unbuffered net of the datapath synchronizer (see Area and timing per unit). The laid-out `lor_seq` and `lor_align` meet both at both corners (recovery at least +828.1 ps, removal at least +35.3 ps) | `make synth`, `make pnr` |
 | Layout of `lor_seq` and `lor_align` | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | PASS on both (548298c), figures in Layout below. Both netlists of `lor_seq` pass both `make gates` tests | `make pnr`, `make gates` |
 
 ### Area and timing per unit
 
 `make synth` keeps hierarchy at the unit boundaries (Yosys through the
 OpenROAD flow, slow ASAP7 RVT corner, OpenSTA at 1.667 ns, no placement). The
-run below was made on this landing's RTL (bd640af, whose RTL the later
-commits do not change) and took 71 minutes on the shared machine. The setup figures
+run below was made on this landing's RTL (548298c, whose RTL the later
+commits do not change) and took 53 minutes on the shared machine, beside the
+layouts of `lor_seq` and `lor_align` and the simulations. The setup figures
 per unit come from the run's own summary, which leaves the reset pins out of
 the setup endpoints. The flow flattens `lor_align`, whose cells count under
 the glue of `lor_top`.
@@ -218,24 +219,24 @@ the glue of `lor_top`.
 | Unit | Area (um2) | Sequential (um2) | Worst setup slack (ps) |
 | --- | --- | --- | --- |
 | lor_ec | 41,112 | 7,995 | +328.2 |
-| lor_lms | 36,429 | 8,621 | +247.4 |
+| lor_lms | 36,255 | 8,621 | +236.4 |
 | lor_next | 29,691 | 6,474 | +478.3 |
-| lor_slicer | 11,278 | 2,489 | +110.4 |
-| lor_afe_if | 8,808 | 4,439 | +174.5 |
-| lor_ffe | 6,429 | 1,662 | +477.4 |
-| lor_rxfront | 3,327 | 730 | +518.8 |
+| lor_slicer | 11,452 | 2,489 | +151.0 |
+| lor_afe_if | 8,808 | 4,439 | +160.4 |
+| lor_ffe | 6,429 | 1,662 | +463.7 |
+| lor_rxfront | 3,431 | 730 | +554.5 |
 | lor_mon | 2,084 | 560 | +411.5 |
-| lor_csr | 1,116 | 590 | +738.4 |
-| lor_ted | 1,020 | 256 | +376.4 |
-| lor_seq | 370 | 52 | +437.5 |
-| lor_align and glue of lor_top | 336 | 99 | +333.6 (lor_align), +164.3 (top-level ports) |
-| Total | 141,999 (0.1420 mm2) | 33,967 | +110.4 |
+| lor_csr | 1,124 | 590 | +740.1 |
+| lor_ted | 1,018 | 256 | +392.5 |
+| lor_seq | 366 | 52 | +108.0 |
+| lor_align and glue of lor_top | 334 | 101 | +337.4 (lor_align), +178.3 (top-level ports) |
+| Total | 142,103 (0.1421 mm2) | 33,968 | +108.0 |
 
 Recovery and removal are timed at every reset pin. Before placement each
 synchronizer drives its reset pins through one net with no buffer, and the
-datapath synchronizer's net is a single `INVx1` with 66,285 pins, for which
+datapath synchronizer's net is a single `INVx1` with 66,289 pins, for which
 OpenSTA extrapolates 299 ns. The worst recovery slack is therefore
--400,383.3 ps on the datapath reset and -8,055.6 ps on the `lor_csr` reset,
+-400,407.4 ps on the datapath reset and -8,055.6 ps on the `lor_csr` reset,
 and the worst removal slack is +4,874.5 ps. This is a
 miss. It shows only that the nets must be buffered, and the buffered figure
 needs a placed `lor_top`, which has not been made. The laid-out units take
@@ -250,10 +251,12 @@ pairs and its buffering came out differently in each run (+50.0 ps and
 -33.9 ps on two runs with neither unit changed). Each canceller core now
 loads a one-hot slot register per four lanes from the next slot, marked
 `keep`, so the counter drives about 230 registers instead. The worst path of
-the whole design now runs from the sequencer state into the look-ahead sums of
-`lor_slicer`, which take the decision history by the slicer mode of their
-window (+110.4 ps), and the worst top-level port path is the APB read data
-(+164.3 ps). The return after a failed move added about 800 um2 to
+the whole design now runs from a configuration register of `lor_csr` through
+the monitor's MSE output (its averaging shift is a configuration field) and
+the MSE compares of the alignment check into the quiet flag, and from there
+through the next-state logic of `lor_seq` into its state counter and restart
+counter (+108.0 ps). The retry and the DFE wait added that path. The worst
+top-level port path is +178.3 ps. The return after a failed move added about 800 um2 to
 `lor_slicer` and `lor_ffe`, most of it the third input of the DFE tap
 muxes and the saved copies.
 
@@ -380,7 +383,7 @@ every layout above comes from the flow alone.
 | At 100 m the far end's echo tail reaches past the last echo tap at every line offset | -30.4 to -36.6 dB against the 41.1 dB limit of the span check over seeds 1 to 3, and about -31.7 dB at nominal on the channel before, so it is the span's length rather than the offset. Nearly all of it is the reflection of the cable's far-end termination, with the structural and far connector reflections, dispersed by 200 m of cable. It peaks at line ages 206 to 213 and needs up to about 280 taps to fall 41 dB under, while an AFE latency of 4 instead of 5 symbols gains about 0.5 dB. In the MMSE bound of `dv/targets/bound.py` it costs 2 to 8.5 dB on the pairs other than the reference pair and sets the worst 100 m figure of 33.1 dB. The 224 taps are the requirement's, so this is a property of the specified block on this channel. `test_channel.py` marks that case expected to fail |
 | `test_diag_reflections_full` fails: pair 3 reads `DIAG_TAP` 127 where the channel's reflection at 60 m peaks at tap 126 | First run of this slow full-size case, in `make test-full` on the code this landing started from (its RTL differs from this landing's only in the alignment), and it stopped at that check after 477 s of simulation. Whether the search, the model or the bench's peak of a dispersed reflection is one tap off is not located. It is marked expected to fail. The reduced `test_diag_reflections` passes |
 | Coverage and the functional cover points have no figure on this landing | `make coverage` runs every unit and top-level group with coverage builds, which took longer than the time left on the shared machine. The exclusion rows were not re-read against this landing's RTL, although a stale row fails the run |
-| Reset recovery is not met in `make synth` | Before placement each reset synchronizer drives its reset pins through one unbuffered net, and OpenSTA gives the datapath reset (66,285 pins on one `INVx1`) a recovery slack of -400,383.3 ps and the `lor_csr` reset -8,055.6 ps (see Area and timing per unit). The buffered figure needs a placed `lor_top`, which does not fit the machine. The laid-out `lor_seq` and `lor_align` meet recovery and removal at both corners with their `rst_ni` taken 500 ps after the clock edge |
+| Reset recovery is not met in `make synth` | Before placement each reset synchronizer drives its reset pins through one unbuffered net, and OpenSTA gives the datapath reset (66,289 pins on one `INVx1`) a recovery slack of -400,407.4 ps and the `lor_csr` reset -8,055.6 ps (see Area and timing per unit). The buffered figure needs a placed `lor_top`, which does not fit the machine. The laid-out `lor_seq` and `lor_align` meet recovery and removal at both corners with their `rst_ni` taken 500 ps after the clock edge |
 | Only `lor_seq` and `lor_align` have been laid out | `lor_top` does not fit the machine at either size (about a million cells in `make synth`), and the larger units were not started on the shared machine. `make gates` covers `lor_seq` only, and its reset check sees the outputs only |
 | Some saturating counters are not driven to their limit | The clip counters reach 65,535 in the slow test `counter_saturation` (passed on the previous landing's RTL with its 27-window restart rounds, 356 s). RESTARTS would need about 1.8 million windows at that rate, and the sequencer's window and alarm counters, the timing hold counter and the AGC code at its limits are not reached by any test |
 | `test_noisy_startup_restart` restarts because of its short phases as much as its raised noise | That a converged link passes the export check at the reset thresholds is covered only by `test_link.py` and the model runs |
