@@ -19,6 +19,12 @@ holds it open into export.
 pair trains under the retry level. A fast run also needs every pair but the
 reference pair to end on ALIGN -1 with DFE tap 1 above the slide-back level and at
 least 99 % of its last 800 training decisions right.
+
+--steps long runs the fast steps with a DFE state of 60,000 windows, which gives
+the cancellers time to take the near-end residual down to where a pair on -1 decides
+every data symbol right. A long run also needs what a fast run needs and no data
+symbol error on any lane (the reference pair's included) against the symbol that its
+alignment puts there. --without-retry turns the model's retry off for comparison.
 """
 
 import argparse
@@ -32,6 +38,7 @@ import numpy as np
 import closedloop as loop
 from lorchan import Channel
 from lorchan.partner import BLOCK
+from lormodel import align as align_rules
 from lormodel import config as regs
 from lormodel.align import BLOCK_LAST
 from lormodel.slots import FFE_MAIN
@@ -60,8 +67,8 @@ INDEX_LAG = 9
 SLIDE_FLOOR = 2048 - (2048 >> 3)
 
 # The bench's register writes put the AGC state in this window, one later with the
-# two writes of FAST_STEPS
-BENCH_AGC = {"reset": 10, "fast": 11}
+# two writes of FAST_STEPS (LONG_STEPS only changes the value of a write)
+BENCH_AGC = {"reset": 10, "fast": 11, "long": 11}
 
 # ADC LSB per soft unit in 64ths: the sample of the current symbol, then the one of
 # the previous symbol
@@ -112,7 +119,11 @@ FAST_STEPS = {
     "GROUP_EC_HEAD": 0x0200_0707,
     "GROUP_NEXT": 0x0400_0909,
 }
-STEPS = {"reset": {}, "fast": FAST_STEPS}
+# The fast steps with time for the cancellers to converge before data mode
+LONG_STEPS = {**FAST_STEPS, "DURATION_DFE": 60_000}
+STEPS = {"reset": {}, "fast": FAST_STEPS, "long": LONG_STEPS}
+# Register sets whose pairs other than the reference pair must end on -1
+RETRY_STEPS = ("fast", "long")
 ADDRESSES = {**{name: getattr(regs, name)
                 for name in {**FULL_REGISTERS, **FAST_STEPS} if hasattr(regs, name)},
              "MSE_THRESH_DATA": regs.MSE_THRESH_BASE + 16}
@@ -245,6 +256,13 @@ def retry_held(align, tap_one, tail):
     return align == -1 and tap_one > SLIDE_FLOOR and tail >= MIN_CORRECT
 
 
+def error_free(rate, offset, align):
+    """A lane of the long case decides every scored data symbol right, on the symbol
+    that its alignment puts there. closedloop.symbol_errors() counts its offset from
+    alignment 0, so a pair on -1 is right at +1."""
+    return offset is not None and offset + align == 0 and rate == 0.0
+
+
 def lane_follows(training, data):
     """Training decisions right once the alignment is final, and data decisions that
     match the lane's own symbol clearly better than any neighbour."""
@@ -339,15 +357,18 @@ def run_seed(seed, agc=None, writes=(), reduced=True, near_scale=1.0, steps="res
             "training": (training_shares, training.size),
             "tail": tail_share,
             "data": (data_shares, data.size),
-            "symbol_errors": (float(rates[pair]), offsets[pair], counted),
+            "symbol_errors": (float(rates[pair]), offsets[pair], counted,
+                              round(float(rates[pair]) * counted)),
             "gain": cfg.read(regs.GAIN_BASE + 4 * pair),
             "tap1": int(taps[pair][0]),
             "mse": cfg.read(regs.MSE_BASE + 4 * pair),
             "held": bool(done and data.size >= DATA_WINDOWS // 2
                          and lane_follows(training_shares, data_shares)),
         }
-        if steps == "fast" and pair != ref_pair:
+        if steps in RETRY_STEPS and pair != ref_pair:
             row["held"] = row["held"] and retry_held(align[pair], row["tap1"], tail_share)
+        if steps == "long":
+            row["held"] = row["held"] and error_free(rates[pair], offsets[pair], align[pair])
         result["pairs"].append(row)
     result["pass"] = all(row["held"] for row in result["pairs"])
     return result
@@ -371,9 +392,10 @@ def describe(result):
             if best:
                 text += f" (best {shares[best]:.2f} at {best:+d})"
             parts.append(text)
-        rate, offset, counted = row["symbol_errors"]
-        parts.append(f"data symbol error rate {rate:.4f} of {counted}"
-                     + (f" at offset {offset:+d}" if offset is not None else ""))
+        rate, offset, counted, errors = row["symbol_errors"]
+        parts.append(f"data symbol error rate {rate:.4f} ({errors} of {counted})"
+                     + (f" at offset {offset + result['align'][pair]:+d} from the alignment"
+                        if offset is not None else ""))
         returns = ", ".join(f"{kind} in {window} ({loop.STATE_NAMES[state]}) at MSE {mse}"
                             for window, returned, kind, mse, state in result["returns"]
                             if returned == pair)
@@ -393,6 +415,11 @@ def describe(result):
     return "\n".join(lines)
 
 
+def set_retry(enabled):
+    """Turns the model's retry of a returned pair on or off in this process."""
+    align_rules.RETRY_RULE = enabled
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -407,14 +434,19 @@ def main():
     parser.add_argument("--near-scale", type=float, default=1.0,
                         help="factor on the echo and NEXT responses")
     parser.add_argument("--steps", choices=tuple(STEPS), default="reset",
-                        help="echo and NEXT steps: the case's own or FAST_STEPS")
+                        help="echo and NEXT steps: the case's own, FAST_STEPS, or LONG_STEPS "
+                        "(FAST_STEPS with a long DFE state)")
+    parser.add_argument("--without-retry", action="store_true",
+                        help="runs the model with lormodel.align.RETRY_RULE off, for "
+                        "comparison")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     seeds = [int(seed) for seed in args.seeds.split(",")]
     writes = loop.parse_writes(args.writes)
     failed = 0
-    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+    with ProcessPoolExecutor(max_workers=args.jobs, initializer=set_retry,
+                             initargs=(not args.without_retry,)) as pool:
         futures = [pool.submit(run_seed, seed, args.agc, writes, args.size == "reduced",
                                args.near_scale, args.steps) for seed in seeds]
         minus = moved = 0

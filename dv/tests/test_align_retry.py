@@ -11,3 +11,11 @@ from test_top import run_top
 def test_align_retry(seed):
     run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_retry",
             env={"LOR_RETRY_SEED": str(seed)})
+
+
+# About 70,000 windows, so only in the full runs. Seed 4 returns pair 3 in the FFE
+# state and pair 0 in the NEXT state, and both retries come late in the DFE state.
+@pytest.mark.slow
+def test_align_retry_long():
+    run_top("top_align_slide", "lor_reduced.f", "top_reduced", testcase="align_retry_long",
+            env={"LOR_RETRY_SEED": "4"})

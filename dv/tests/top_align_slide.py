@@ -268,6 +268,30 @@ class AlignRetry(AlignSlide):
         return failures
 
 
+class AlignRetryLong(AlignRetry):
+    """The fast case with a DFE state of 60,000 windows. The cancellers then leave so
+    little near-end residual that every lane, on -1 or on the reference pair, must
+    decide every data symbol right from the end of the switch window on."""
+
+    seed = int(os.environ.get("LOR_RETRY_SEED", "4"))
+    steps = "long"
+    limit = 75_000
+
+    def final_failures(self, ref_pair, align, taps, watch):
+        failures = super().final_failures(ref_pair, align, taps, watch)
+        levels = watch.channel.partner.levels
+        errors = []
+        for pair in PAIRS:
+            rows = [row for row in watch.rows[pair] if row[1] == DATA_MODE]
+            wrong = int(sum(decision != levels[pair, symbol] for _, _, symbol, decision, _ in rows))
+            errors.append((wrong, len(rows)))
+            if wrong:
+                failures.append(f"pair {pair} (ALIGN {align[pair]:+d}) decides {wrong} of "
+                                f"{len(rows)} data symbols wrong, none expected")
+        self.results["data symbol errors and decisions"] = errors
+        return failures
+
+
 @cocotb.test()
 async def align_slide(dut):
     await run_uvm_test(AlignSlide)
@@ -276,3 +300,8 @@ async def align_slide(dut):
 @cocotb.test()
 async def align_retry(dut):
     await run_uvm_test(AlignRetry)
+
+
+@cocotb.test()
+async def align_retry_long(dut):
+    await run_uvm_test(AlignRetryLong)
