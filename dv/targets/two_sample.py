@@ -48,10 +48,10 @@ TRAINING_MODE = 1
 SWITCH_WINDOW = 24
 DATA_WINDOWS = 1_200
 MIN_CORRECT = 0.99
-# In this short start-up the cancellers end far from converged, so even a pair that
-# holds its alignment decides only about 30 to 50 % of the data symbols right. A data lane
-# follows the partner when its own symbol matches at least twice as often as any
-# symbol up to two places away.
+# In this short start-up the cancellers end far from converged, so a pair on either
+# alignment decides only about a quarter to three quarters of the data symbols right.
+# A data lane follows the partner when its own symbol matches at least twice as often
+# as any symbol up to two places away.
 LANE_MARGIN = 2.0
 OFFSETS = range(-2, 3)
 SEEDS = tuple(range(1, 9))
