@@ -93,6 +93,7 @@ computation on the plant.
 | `test_acquired_after_refresh` | reduced | Master role, `TED_ACQUIRE` 8, quiet and refresh of 10 windows, then the reference pair's ADC word held at 1023 into data mode so that its clip block keeps the loop from running. `STATUS` must read 0x867 in the first data window and 0x8E7 from the second, with the loop idle | 13 s processor |
 | `test_align_slide[4]`, `[8]`, `[18]`, `[26]` | reduced | Two-sample stimulus of `dv/targets/two_sample.py`: every pair but the reference pair sees a partner symbol as 12/64 and 22/64 of it in two ADC words, with short echo and NEXT and `ALIGN_CTRL.LEVEL` 0. Pairs move by -1 early in the FFE state, and every pair that moves returns after a stall (three returns per seed, windows 5,773 to 7,814). No pair reaches the retry level of `2^12` in this short start-up, so each stays at 0 and holds `ALIGN_DONE` open until export. Without the return some of them slide back (seeds 4, 8 and 26) or stall at -1 with an MSE above 100,000 (seed 18, pair 1), and the earlier return, which changed only the deskew depth, left seeds 4, 18 and 26 under 99 % (98.9, 86.2 and 92.4 %). When `ALIGN_DONE` sets, `ALIGN`, DFE tap 1 and `MSE_p` are read, and every pair still at -1 must hold tap 1 above 1,792 (the training level less an eighth). From the end of the block of the last move or return (or from `ALIGN_DONE` if that is earlier) every lane must decide 99 % of the partner's training symbols right, and in data its own symbol at least twice as often as any neighbour up to two places away, with the DFE taps read in export equal to the model's and `ALIGN` equal to the model's moves and returns. The data share is only 23 to 54 % on every pair, reference pair included, which the stimulus's echo sets (a run with no echo and the cancellers frozen decided every data symbol right), so the data check asks only that the lane carries its own symbol. The MSE is not checked against the other pairs, because a healthy reference pair ends the DFE state at up to 5.3 times the median of the others in the model (seeds 1 to 40, before the return took the taps back) against 7.7 times for the stalled pair | 190 to 200 s wall and 197 to 225 s processor each |
 | `test_align_retry[4]`, `[8]` | reduced | The two-sample stimulus of `test_align_slide` with faster echo and NEXT steps (`GROUP_EC_HEAD` 0x0200_0707, `GROUP_NEXT` 0x0400_0909), which bring a returned pair's MSE under the retry level. Two pairs of each seed stall after their move by -1 and return (one of them in the NEXT state on seed 4). Every pair but the reference pair must end on `ALIGN` -1 with the exported DFE tap 1 above 1,792, decide 99 % of its last 800 training symbols right and carry its own symbol in data, besides the checks of `test_align_slide`. Without the retry the returned pairs ended at 0 with tap 1 between -132 and 158 | about 300 s each |
+| `test_align_retry_long` (slow) | reduced | The retry case of seed 4 with a 60,000-window DFE state, so the cancellers converge before export. Its checks plus no wrong data decision on any lane from the end of the switch window on. With the retry off the model leaves the two returned pairs on 0, where they decide 0.09 and 0.52 % of the data symbols wrong | 676 s wall, 70,439 windows (retries in windows 12,499 and 13,367, data from 69,232) |
 | `test_export_after_return[515\|516-tap\|align]`, `test_export_after_move[tap\|align]` | reduced | Slave role, random ADC words, FFE and DFE groups frozen. DFE taps and FFE taps 3 and 5 of pair 1 are written so that the check moves it by -1, and the DFE duration is set so that the stall test decides its return in the last or next-to-last DFE window (return cases), or `ALIGN_CTRL.ENABLE` is written so that the move is decided in the last NEXT window of a one-window DFE state (move cases). The partner announces in the first export window. `STATUS` is read in its slot 0, then at once the DFE tap served in slot 2 of the second export window (`tap`) or `ALIGN` in slot 2 of the first (`align`). Every DFE tap and `ALIGN` read from the first export window on must equal a second read 160 windows later in data, the taps must equal the written values after the move and the return, and the DFE state must last until three windows after the return decision. Before the DFE state waited for the alignment, four of the six cases read a value that changed after `EXPORT_READY` | 11 s each |
 | `test_pslverr_timing` | reduced | A monitor checks `PSLVERR` in every cycle over about 700 transfers: reads and writes that succeed, every hole of the register map, window addresses outside the blocks, partial strobes, the main tap and the pinned precursor, window accesses with `DP_READY` low and across a soft reset, back to back and after idle gaps. `PSLVERR` must be high exactly in the last cycle of each transfer that the interface's tables make an error, and low in every other cycle | 24 to 28 s |
 | `test_role_output` | reduced | `CTRL.ROLE_MASTER` written 0 to 1 and back in idle, ending in each of the 12 round cycles, between writes that must not move it. `afe_role_master_o` must change in the cycle that the copy rule gives, and equal the model's copy in every window | 7 to 9 s |
