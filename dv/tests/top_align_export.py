@@ -2,7 +2,7 @@
 
 import cocotb
 from lortb import LorTest, RandomSource, regmap, run_uvm_test
-from top_common import STATE_NAMES, check, program
+from top_common import STATE_NAMES, StateLog, check, program
 
 FFE, NEXT, DFE, EXPORT, DATA = 3, 4, 5, 6, 7
 PAIR = 1
@@ -78,21 +78,6 @@ def tap_in_slot(pair, window, slot):
     """The lowest DFE tap of `pair` whose slot falls in (window, slot)."""
     cycle = SLOTS * (window % 4) + slot
     return next(tap for tap in range(1, DFE_TAPS + 1) if dfe_round_cycle(pair, tap) == cycle)
-
-
-class StateLog:
-    """State of every compared window, which the scoreboard has matched with the model."""
-
-    def __init__(self, env):
-        self.states = {}
-        env.scoreboard.window_hooks.append(self.hook)
-
-    def hook(self, run, window, out):
-        self.states[window] = out.seq_state
-
-    def first(self, state):
-        return min((window for window, held in self.states.items() if held == state),
-                   default=None)
 
 
 class AlignExport(LorTest):

@@ -85,3 +85,24 @@ class Word0Check:
 
 
 CTRL = regmap.addr_of("CTRL")
+
+
+class StateLog:
+    """State of every compared window, which the scoreboard has matched with the model."""
+
+    def __init__(self, env):
+        self.states = {}
+        env.scoreboard.window_hooks.append(self.hook)
+
+    def hook(self, run, window, out):
+        self.states[window] = out.seq_state
+
+    def first(self, state):
+        return min((window for window, held in self.states.items() if held == state),
+                   default=None)
+
+    def first_change(self, after, old, new):
+        for window in sorted(self.states):
+            if window > after and self.states[window] == new and self.states.get(window - 1) == old:
+                return window
+        return None

@@ -9,7 +9,8 @@ from cocotb.utils import get_sim_time
 from lormodel.model import SWITCH_WINDOW
 from lortb import ChannelSource, ClipBursts, LorTest, RandomSource, regmap, run_uvm_test
 from lortb.pins import ADC_W, PERIOD_PS, TX_W, pack
-from top_common import FFE_MAIN_TAP, FFE_PRECURSOR, STATE_NAMES, check, program, wait_state
+from top_common import (FFE_MAIN_TAP, FFE_PRECURSOR, STATE_NAMES, StateLog, check, program,
+                        wait_state)
 
 IDLE, AGC, ECHO, FFE, NEXT, DFE, EXPORT, DATA = range(8)
 FFE_MAIN_WORD = 0x0010_0000
@@ -20,21 +21,6 @@ SAMPLE_TAPS = ([("echo", p, j) for p in range(4) for j in (0, 7, 8, 31)]
                + [("next", c, j) for c in (0, 5, 11) for j in (0, 11)]
                + [("ffe", p, k) for p in range(4) for k in (0, 3, 4, 5, 15)]
                + [("dfe", i, k) for i in range(4) for k in (1, 24)])
-
-
-class StateLog:
-    def __init__(self, env):
-        self.states = {}
-        env.scoreboard.window_hooks.append(self.hook)
-
-    def hook(self, run, window, out):
-        self.states[window] = out.seq_state
-
-    def first_change(self, after, old, new):
-        for window in sorted(self.states):
-            if window > after and self.states[window] == new and self.states.get(window - 1) == old:
-                return window
-        return None
 
 
 # The export check only counts an average that has run for 2^(MSE_SHIFT + 2) windows
