@@ -322,7 +322,7 @@ held their new alignment when moved under the reset level of 2^10 (30 dB).
 The wait costs little. In the bit-exact model on the 1 m half-skew channels
 of seeds 1 to 3, ``LEVEL`` 0 moves the pairs right after the settle time,
 30,000 to 43,000 windows before they reach the reset level. They hold the
-move and end 0.4 to 0.8 dB better in data mode on seeds 1 and 3 and 0.5 to
+move and end 0.5 to 0.9 dB better in data mode on seeds 1 and 3 and 0.5 to
 2.5 dB worse on seed 2 (``dv/targets/README.rst``, Retry after a return).
 
 The reference loop has settled in window ``T`` when

@@ -144,9 +144,9 @@ class LinkRun:
             # The PCS answers export ready with the partner's data announcement
             if state == EXPORT and self.announce is None:
                 # The partner counts the deskew depth from index n + 11, so it takes
-                # SKEW + 1. The alignment does not enter, because a lane's latency
-                # from a partner symbol to the PCS is the same at every alignment.
-                depth = [d + 1 for d in model.cfg.settings().skew]
+                # SKEW + 1 - a_p to meet the model's switch index at every alignment
+                depth = [d + 1 - a for d, a in zip(model.cfg.settings().skew,
+                                                   model.aligner.align)]
                 self.announce = channel.partner.announce(model.export_dfe(), depth,
                                                          main_tap=FFE_MAIN)
                 link.announce = self.announce

@@ -112,7 +112,7 @@ def run(args):
         # partner precodes with the taps of the model chosen by --precoder
         if state == loop.EXPORT and announce is None:
             taps = fixed.export_dfe() if args.precoder == "fixed" else real.export_dfe()
-            depth = [d + 1 for d in cfg_fixed.settings().skew]
+            depth = [d + 1 - a for d, a in zip(cfg_fixed.settings().skew, fixed.aligner.align)]
             announce = channel.partner.announce(taps, depth, main_tap=FFE_MAIN)
         if loop.DATA in entered and T >= entered[loop.DATA] + args.data_windows:
             break

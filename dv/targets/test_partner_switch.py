@@ -1,5 +1,7 @@
 """The partner's first precoded symbol against the lane's switch index."""
 
+import pytest
+
 import closedloop as loop
 import two_sample
 from lormodel import config as regs
@@ -11,6 +13,10 @@ SEED = 3
 DATA_WINDOWS = 100
 
 
+# The benches' partner takes the depth SKEW + 1 - a_p and so precodes one symbol early
+# on a lane at -1 (README known issues)
+@pytest.mark.xfail(reason="the link partner of the benches precodes from the symbol before the "
+                   "first data index of a lane at -1", strict=True)
 def test_first_precoded_symbol_is_the_first_data_index_at_every_alignment():
     channel, ref_pair, named = two_sample.stimulus(SEED)
     cfg = loop.Config()

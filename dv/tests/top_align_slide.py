@@ -181,9 +181,7 @@ class AlignSlide(LorTest):
         check(np.array_equal(taps, exported), "DFE taps read in export differ from the model's")
         settings = env.run.model.cfg.settings()
         align = regmap.align_of((await env.read("ALIGN")).data)
-        # The lane latency from a partner symbol to the PCS does not depend on the
-        # alignment, so neither does the partner's depth
-        depth = [skew + 1 for skew in settings.skew]
+        depth = [skew + 1 - shift for skew, shift in zip(settings.skew, align)]
         window = env.run.model.window
         env.run.announce_word = source.announce(taps, depth, window + 1)
         self.results["DFE tap 1 (read)"] = taps[:, 0].tolist()

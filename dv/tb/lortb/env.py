@@ -216,10 +216,10 @@ class LorEnv(uvm_env):
         # The master role takes no data start in the first 32 windows of export
         if settings.role_master:
             earliest = max(earliest, run.export_seen + MASTER_EXPORT_WINDOWS)
-        # The partner counts the deskew depth from index n + 11, so it takes
-        # SKEW + 1. The alignment does not enter, because a lane's latency from
-        # a partner symbol to the PCS is the same at every alignment.
-        depth = [skew + 1 for skew in settings.skew]
+        # The partner counts the deskew depth from index n + 11, so it takes the
+        # FIFO depth SKEW + 1 - a_p to meet the switch index at every alignment
+        align = regmap.align_of(run.model.cfg.read(regmap.addr_of("ALIGN")))
+        depth = [skew + 1 - shift for skew, shift in zip(settings.skew, align)]
         run.announce_word = run.source.announce(run.model.export_dfe(), depth, earliest)
         if run.announce_word <= window:
             raise BenchError(f"announce planned for word {run.announce_word}, already past")

@@ -372,6 +372,7 @@ every layout above comes from the flow alone.
 | Faults of the symbol alignment found by review and not fixed (design review R6-1, R6-4, R6-5, R6-8 to R6-10) | A move whose depth change meets a realignment's missing or double write leaves a lane a symbol off (R6-1, master role). `FREEZE` does not stop a move (R6-4). A stale precursor can send a pair back right after a move by +1 (R6-5). A window write in `T_d + 1` meets the move with no rule in the interface (R6-8). The slave settle condition is unclear with `TED_HOLD.LEVEL` 0 (R6-9). `CTRL.REF_PAIR` outside idle is not enforced (R6-10). R6-1 and R6-4 apply to a return after a failed move as to a move. Each was worked through on paper and none has been run. `doc/design_review.rst` gives the fix for each |
 | The stall test also returns moves by -1 that would have held | The test asks for an MSE of at least `2^17` from 512 windows after the move edge. On the two-sample stimulus of `dv/targets/two_sample.py` (reduced, near scale 1.0, seeds 1 to 24) 42 of the 60 moves by -1 return, 41 of them on the stall test, and 21 of those had held with the depth-only return, because with `MSE_CTRL` 6 the 64-window average of a held move still runs above that level for hundreds of windows. Every returned pair then trains on its old alignment and every lane follows the partner (24 of 24 seeds, 17 before), and on the four seeds of `test_align_slide` every move returns. A returned pair retries once under an MSE of `2^12`, which only 1 of those 42 pairs reaches in this short start-up, while with faster canceller steps all 30 returned pairs of seeds 1 to 24 retry and hold (`dv/targets/README.rst`, Retry after a return). No level and grace separated the held moves from the two true stalls of those seeds (`dv/targets/README.rst`, Return after a failed move). The 1 m half-skew runs of `snr.py` at the reset `LEVEL` and at `LEVEL` 0 make no return. No full-size run stalls, so the stall test has run at reduced size only |
 | A pair that returns too late to reach the retry level exports on its old alignment | A returned pair retries its move once when its MSE is under `2^12`, but the DFE state does not wait for that, because nothing bounds how long the error takes to come down (design review R8-5). The export check then restarts the start-up when the pair's MSE is above `MSE_THRESH_DATA`. On the two-sample stimulus with its own canceller steps no pair gets under `2^12` in the reduced start-up, so every returned pair of `test_align_slide` exports at alignment 0 |
+| The link partner of the benches precodes one symbol early on a lane at alignment -1 | It takes the depth `SKEW + 1 - a_p`, but a lane's latency from a partner symbol to the PCS does not depend on the alignment, so on a lane at -1 the first precoded symbol is the last index that the lane slices in training mode, and that decision is wrong. The design follows the specification, and `test_partner_switch.py` shows the mismatch (marked expected to fail). The depth `SKEW + 1` was tried and not kept: it changes the precoded stream of every moved pair, and `test_moved_pairs_retrain_in_the_short_start_up` then reads 98.75 % on pair 2 against its 99 % limit (99.5 % now), because that pair's error of about 23.5 soft units rms in the short start-up leaves it near the limit on any stream (`dv/targets/README.rst`, Retry after a return) |
 | In the short two-sample start-up the retried lanes make more data errors than they would on alignment 0 | With the faster canceller steps of `test_align_retry` every pair ends on alignment -1, but the 6,000-window DFE state leaves an echo and NEXT residual (mostly noise the cancellers pick up in the residual-mode echo state), and the gain at -1 is 1.83 times that at 0, so the residual is 3.4 times larger at the slicer. The lanes at -1 then decide 29 to 51 % of the PAM-16 symbols wrong against 18 to 27 % for the same pairs left at 0 without the retry, while the data-mode MSE status, which saturates near 1,365 once the error rate passes about 15 %, hides the difference. Every lane still follows its partner. With a 60,000-window DFE state every pair at -1 decides every data symbol right (true MSE 53 to 89) and the pairs left at 0 miss 0.5 to 0.7 % at their precursor floor (MSE 613 to 758), which is the property the retry is for (`dv/targets/README.rst`, Retry after a return) |
 | The data-mode SNR target is missed at every length | Seed 1: 1.13 dB apart at 1 m and 0.92 dB at 30 m, and the bit-exact 100 m link was lost with the previous reset values. The 1 m excess of 0.54 to 0.82 soft units squared per pair is the sum of six fixed-point formats, none dominant (the DFE taps in quarter soft units frozen into the precoder are the largest, then the echo tail and NEXT LSBs, the FFE input, `s` and `e` roundings and the partner's whole-unit precoded symbol). Four DFE fraction bits with finer canceller taps reached 0.52 dB apart in a forked run and are not made. The 30 m gap is not located, and `snr.py` has not been run with this landing's reset values |
 | The MSE-alarm retrain regains the 100 m link only with the full phase durations | Its echo state slices in residual mode with the gain and FFE at their data-mode values, so the echo canceller drifts back to the far-end level. Slicing that state in training mode fixes a shortened retrain in the model, but with that rule the design differed from the model after a retrain in `test_interrupts`. That run came before the slicer fix for a retrain inside the switch window, which may have been the cause. The rule was not tried again |
