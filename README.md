@@ -143,22 +143,22 @@ SymbiYosys with yices and the Python packages of `dv/requirements.txt`.
 ## CI wall time
 
 `.ci/run` prints the time at which each step ends. The run below was made on
-this landing's code (f6a9acc) from a fresh clone with an empty HOME and
-`CI=true`, beside a full-size `make synth`, the slow tests of `make test-full`
-and the model target runs. Every step passed in 1,179 s (19.7 min), against
-1,378 s for the previous landing's run. The two new `test_align_retry` cases
-went into groups top-b and top-c, and the six `test_align_export` cases into
-top-f.
+this landing's code (a98dc61) from a fresh clone with an empty HOME and
+`CI=true`, beside the slow tests of `make test-full`. Every step passed in
+1,294 s (21.6 min), against 1,378 s for the previous landing's run. The two
+new `test_align_retry` cases went into groups top-b and top-c, the six
+`test_align_export` cases into top-f, and `test_two_sample.py` (four model
+runs of about 20 s) into the model tests.
 
 | Step | Ended after | Result |
 | --- | --- | --- |
 | install | 1 s | pinned packages present |
-| lint and elaboration | 138 s | clean |
-| first build of the reduced `lor_top` | 138 s | self-check passed |
-| formal | 138 s | seven proof and cover tasks passed |
-| mutants | 296 s | 28 of 30 killed, the two waived rows survived |
-| model tests | 655 s | 584 passed, 5 expected failures |
-| unit benches and top-level groups | 1,179 s | every group passed, the slowest in 1,029 s with one expected failure |
+| lint and elaboration | 182 s | clean |
+| first build of the reduced `lor_top` | 182 s | self-check passed |
+| formal | 182 s | seven proof and cover tasks passed |
+| mutants | 412 s | 28 of 30 killed, the two waived rows survived |
+| model tests | 1,039 s | 588 passed, 6 expected failures |
+| unit benches and top-level groups | 1,294 s | every group passed, the slowest in 1,099 s with one expected failure |
 
 CI has not been run on a machine with two cores, so its time there is not
 known.
