@@ -295,6 +295,7 @@ pair is decided in window ``T``, and either
   ``state[T]`` is FFE (3) or NEXT (4), or
 * ``z_p`` is 1, ``a_p[T] = 0``, ``state[T]`` is FFE, NEXT or DFE (3 to 5)
   and ``MSE_p[T] < 2^R_retry`` (the retry, see Return after a failed move).
+
 A dwell counter ``k_p`` (16 bits, reset 0) counts the consecutive
 active windows that ask for a direction:
 
