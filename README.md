@@ -193,7 +193,7 @@ taken on the channel before it.
 | Echo and NEXT energy outside the canceller span at line offsets -2 and +2 | 41.1 dB under the far-end signal (10 dB under the 31.1 dB need) | 1 and 30 m: PASS (-102.3 and -69.0 dB at worst over seeds 1 to 3, on the extended channel). 100 m: not met, -30.4 to -36.6 dB over seeds 1 to 3, because the far end's echo tail reaches past tap 223 (marked expected to fail) | `make test` (`test_channel.py`) |
 | Closed-loop links at 1 m, shortened phases | every pair follows the partner | PASS at 0 ppm and in the slave role at +100 and -100 ppm (trend within 5 ppm, `FREQ_LOCKED`, decisions following after 5,000 windows of quiet), with the acquisition start and gear step scaled to the shortened echo state (315 s for the three) | `make test` (`dv/targets/test_link.py`) |
 | Bit-exact match, reduced size, top-level tests | every output, every symbol | every group of `make test` (see CI wall time), including seven master-role crossing cases driven by a held reference-pair word: forward and backward crossings with the placeholder and second read at the PCS ports, two backward crossings and a crossing straight back with every canceller estimate checked against an independent convolution, a round trip with frozen groups, 12 symbols of skew with swapped pairs, the path-length rule and a blocked crossing at each edge. The slow `cross_both_ways_link` and `path_length_link` cross on a working 1 m master link and matched (677 and 645 s of CPU) on the previous landing. The slow `test_slave_ppm`, `quiet_after_drift_link` and `modulo_wrap_link` matched the model in every window on the previous landing's RTL but fail their own link checks (known issues). The `test_acquisition` cases run the acquisition bit-exact through the echo state. The slow `test_align_depths` moves pairs at `SKEW` 0 and 12 by -1 with every lane following the partner, and the slow `pair_skew_link` now passes (both on this landing's final RTL, 1,244 and 1,171 s). `test_align_short` in `make test` makes the same moves bit-exact but pair 1 does not retrain (expected to fail, see the known issues). `test_align_slide` runs the two-sample stimulus on seeds 4, 8, 18 and 26, where moves by -1 slide back or stall, and every pair returns after its failed move and every lane follows the partner from `ALIGN_DONE` on (seeds 4, 18 and 26 failed with the depth-only return). Further cases pin documented timings directly, beside the model: `PSLVERR` in every cycle, the role output, window accesses around the first strobe, `PAIR_MAP` of a window request, the gain and the copy at window 0, the windows from which the counters count, the switch window across a retrain, the timing loop in quiet and refresh, the follow write-back at a second move, a depth change before a FIFO is filled and the reference pair's tap 3 (`dv/tb/README.md`) | `make test`, `make test-full` |
-| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). `make test-full` on the code this landing started from (1cb4442, whose RTL differs from this landing's only in the retry and the DFE wait) passed both (1,264 and 708 s wall beside other builds), with 19 passed and 4 expected failures, `test_diag_reflections_full` among them (known issues), in 8,420 s. Not run on this landing's final RTL | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
+| Bit-exact match, full size, first 30,000 symbols on 100 m and reset to data mode on 10 m | every output, every symbol | PASS on the previous landing's RTL (7b7079b): both runs matched the model on every output with every checker on, 3,050 s for the two in one run on the shared machine (two build jobs). `make test-full` on this landing's RTL (971d303) passed both (1,446 and 868 s wall beside other builds), with 19 passed and 4 expected failures, `test_diag_reflections_full` among them (known issues), in 9,055 s. The slow `test_align_retry_long` came later and was run on its own (676 s, passed) | `make test-full` (`test_full_100m_30k`, `test_full_10m_startup`) |
 | Formal: every LMS tap visited within four symbols | proof | PASS, k-induction at depth 4 | `make formal` (`lms_visit`) |
 | Formal: coefficient readback atomicity and write ownership, with realignments and alignment moves | proof | PASS, k-induction at depth 4 with the invariants of `formal/coef_readback/lor_lms_coef_inv_chk.sv`, realignments spaced as `lor_ted` sends them and each pair's alignment block shaped as `lor_align` sends it. The cover task reaches a read, a write, a write carried past a realignment, a write carried past an alignment move and a refused access. On a copy of the RTL with the earlier carry rule the induction fails | `make formal` (`coef_readback`) |
 | Formal: deskew FIFO order and depth | proof | PASS, k-induction at depth 3, full size (depths 0 to 14, 16 entries). The cover task reaches a read at depth 14 | `make formal` (`deskew`) |
