@@ -240,6 +240,11 @@ def scored(channel, pair, decisions, index, align):
             for offset in OFFSETS}
 
 
+def event_windows(aligner):
+    """Decision windows of every move and return of the model's aligner so far."""
+    return [move.decided for move in aligner.decisions] + [T for T, _ in aligner.returns]
+
+
 def scoring_start(done, decided):
     """First window whose training decisions are scored: the first window after the
     block of the last of the windows `decided` (moves and returns), or `done`, the first
@@ -326,8 +331,7 @@ def run_seed(seed, agc=None, writes=(), reduced=True, near_scale=1.0, steps="res
     taps = model.export_dfe()
     aligner = model.aligner
     stalls = set(getattr(aligner, "stalls", ()))
-    decided = [m.decided for m in aligner.decisions] + [T for T, _ in aligner.returns]
-    start = scoring_start(done[0] if done else None, decided)
+    start = scoring_start(done[0] if done else None, event_windows(aligner))
     result = {"seed": seed, "ref": ref_pair, "skew": named["SKEW"], "align": align,
               "steps": steps,
               "moves": [(m.decided, m.pair, m.step, int(link.states[m.decided]))

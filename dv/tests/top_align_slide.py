@@ -49,15 +49,9 @@ class LaneWatch:
         self.channel = env.run.source.channel
         env.scoreboard.window_hooks.append(self.hook)
 
-    @staticmethod
-    def decided(aligner):
-        """Windows of every move and return of the model so far."""
-        return ([move.decided for move in aligner.decisions]
-                + [window for window, _ in aligner.returns])
-
     def start(self, aligner):
         """First window whose training decisions are scored."""
-        return two_sample.scoring_start(self.done, self.decided(aligner))
+        return two_sample.scoring_start(self.done, two_sample.event_windows(aligner))
 
     def hook(self, run, window, out):
         model = run.model
@@ -66,7 +60,7 @@ class LaneWatch:
             self.done = window
         if not out.rx_valid:
             return
-        decided = self.decided(model.aligner)
+        decided = two_sample.event_windows(model.aligner)
         after_blocks = max(decided, default=-two_sample.BLOCK_LAST) + two_sample.BLOCK_LAST + 1
         if self.done is None and window < after_blocks:
             return
